@@ -1,0 +1,1035 @@
+Roanoke-QCP interface specification
+===================================
+
+Roanoke-QCP is the digital half of a 4 K controller for 16 superconducting
+qubits. A host loads a program, envelopes, weights and calibration through one
+AXI4 slave port and starts the core. A five-stage classical pipeline runs the
+program ahead of real time and hands quantum bundles to quantum issue, which
+looks each operation up in a 256-entry opcode table and writes timed events into
+24 per-line queues. Each queue feeds one lane: four XY and two readout-drive
+lanes of tone synthesis, sixteen flux lanes and two acquisition lanes. Results
+come back to the pipeline, to conditional events and to the host within the
+same shot.
+
+This page is what is seen at the ports and registers, fully enough to verify
+from. The internal unit interfaces are in the microarchitecture notes.
+
+Clock, reset and time
+---------------------
+
+There is one clock, ``clk``, at 360 MHz. Every port is synchronous to it. The
+converters run at 1.44 GS/s, so every sample bus carries four samples a cycle.
+
+The timebase is a 48-bit sample counter. It advances by four every cycle, so
+its two low bits are always zero. The four samples on a sample bus in a cycle
+are the samples whose times are ``TB``, ``TB+1``, ``TB+2`` and ``TB+3``, where
+``TB`` is that cycle's timebase value. Sample ``k`` of a bus (``k`` = 0 to 3) is
+the one at time ``TB+k``. An event at time ``T`` therefore lives in cycle
+``C = T >> 2`` (the cycle whose timebase is ``T`` with its low bits cleared)
+at lane position ``T[1:0]``. For the DAC buses this is the cycle in which the
+sample leaves the port; for the ADC buses it is the cycle in which the sample
+is presented at the port.
+
+After ``rst_n`` the timebase is zero in the first cycle after reset and counts
+from there. SYNC can load it (see SYNC below).
+
+Reset domains
+~~~~~~~~~~~~~
+
+``rst_n`` is synchronous and active low and resets the whole block. While it is
+low, ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``s_axi_bvalid``
+and ``s_axi_rvalid`` are low, every DAC bus is zero and ``irq`` is low. In the
+first cycle after ``rst_n`` returns high the port may accept an address on both
+channels. Memories keep their contents through ``rst_n`` but are undefined
+after power-up.
+
+The core reset is ``CTRL.CORE_RESET``. While it is set, it holds the classical
+pipeline, quantum issue (with its mask registers, cursor and issued counts),
+the queues and arm stages, the lane pipelines (including tone frames, see
+Tone synthesis) and the in-flight part of results (result registers and
+windows not yet reported) in reset. The following are kept: the host port,
+all control and status registers, the program, scratchpad, envelope and weight
+memories, the calibration bank (shadow, active, version and a commit copy in
+progress), the record FIFO, the statistics, the timebase and the phase
+accumulators. During a core reset the DAC buses of tone lanes are zero and
+each flux bus shows its active offset. The AXI port stays up, and every
+register reads its defined value (reset values for the held units). The core
+state reads STOPPED from the first cycle after ``CORE_RESET`` is written to one.
+
+While either reset is applied every lane clock gate is held open, so a gated
+register sees the reset. Record credits are recomputed at the end of a core
+reset (see Records and credits).
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 360 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset of the whole block
+   * - ``sync_in``
+     - in
+     - 1
+     - SYNC pulse, synchronous to ``clk``, registered once (not synchronized)
+   * - ``test_mode``
+     - in
+     - 1
+     - Forces every lane clock gate open (scan and test)
+   * - ``s_axi_*``
+     - 
+     - 
+     - AXI4 slave, 64-bit data, address width 20, ID width parameter
+       ``AXI_ID_WIDTH`` (default 4). Channels AW, W, B, AR, R with
+       ``id``, ``addr``, ``len``, ``size``, ``burst``, ``lock``, ``cache``,
+       ``prot``, ``qos`` (the last four are ignored), ``data``, ``strb``,
+       ``last``, ``resp``, ``valid`` and ``ready``
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of ``ERR & IRQ_EN``
+   * - ``dac_xy_data``
+     - out
+     - 4 x 128
+     - XY line ``l`` at bits ``[128l+127:128l]``
+   * - ``dac_ro_data``
+     - out
+     - 2 x 128
+     - Readout-drive line ``l`` at bits ``[128l+127:128l]``
+   * - ``dac_flux_data``
+     - out
+     - 16 x 64
+     - Flux channel ``c`` at bits ``[64c+63:64c]``
+   * - ``adc_data``
+     - in
+     - 2 x 96
+     - Feedline ``l`` at bits ``[96l+95:96l]``
+
+A complex DAC word of 128 bits holds sample ``k`` at bits ``[32k+31:32k]``,
+with I in the low half and Q in the high half, each 16-bit two's complement.
+A flux word holds sample ``k`` at ``[16k+15:16k]``. An ADC word of 96 bits
+holds sample ``k`` at ``[24k+23:24k]``, I in the low 12 bits and Q in the high
+12 bits, two's complement. Every output is driven from a register.
+
+Qubits, lines, tones and lanes
+------------------------------
+
+The mapping is fixed. Qubit ``q`` is driven by XY line ``q/4`` at tone
+``q%4``, readout-drive line ``q/8`` at tone ``q%8``, read on feedline ``q/8``
+at tone ``q%8``, and flux channel ``q``. Tones have a global number: XY tone
+of qubit ``q`` is tone ``q`` and its readout-drive tone is tone ``16+q``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - Numbers
+     - Tones per lane
+   * - XY
+     - 0 to 3
+     - 4
+   * - Readout drive
+     - 4 and 5
+     - 8
+   * - Flux
+     - 6 to 21
+     - 1
+   * - Acquisition
+     - 22 and 23
+     - 8
+
+Queue ``n`` feeds lane ``n``. A tone mask of an event on a lane has one bit
+per tone of the lane (bit ``t`` for tone ``t`` of the line; flux uses bit 0).
+
+Address map
+-----------
+
+Addresses are byte addresses. An access outside the windows below gets
+DECERR. Reads of write-only or reserved words inside a window return zero
+with OKAY, and writes to read-only or reserved words are ignored with OKAY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Size
+     - Window
+   * - 0x00000
+     - 4 KiB
+     - Control and status registers
+   * - 0x01000
+     - 2 KiB
+     - Calibration shadow copy (read and write)
+   * - 0x01800
+     - 2 KiB
+     - Calibration active copy (read only)
+   * - 0x02000
+     - 8 KiB
+     - Opcode table, shadow copy (256 entries of 32 bytes)
+   * - 0x04000
+     - 4 KiB
+     - Results, records and statistics
+   * - 0x06000
+     - 4 KiB
+     - Histogram (1,024 words of 32 bits, read only)
+   * - 0x08000
+     - 4 KiB
+     - Scratchpad
+   * - 0x10000
+     - 64 KiB
+     - Program (16,384 instructions)
+   * - 0x20000
+     - 64 KiB
+     - Flux envelopes, 4 KiB per channel
+   * - 0x30000
+     - 64 KiB
+     - Readout weights, 4 KiB per readout tone (qubit)
+   * - 0x40000
+     - 256 KiB
+     - Tone envelopes, 8 KiB per tone (global tone number)
+
+Memory windows
+~~~~~~~~~~~~~~
+
+The program and scratchpad hold 32-bit words, little endian, so a 64-bit beat
+carries two words. Byte strobes work on every window: a partial word is
+merged by the port (read, merge, write).
+
+Envelope, weight and opcode-table memories have words wider than 64 bits and
+no write mask. The port keeps one holding register per window kind. A write
+beat merges its strobed bytes into the holding register at the beat's offset
+within the wide word, and the wide word is written to the memory when the
+beat that covers its highest 64 bits is written (offset 0x8 of a 128-bit word,
+0x18 of an opcode entry). Host software writes each wide word low half first.
+Reads return the addressed 64 bits of the stored word.
+
+A tone envelope holds 2,048 complex samples. Sample ``s`` of tone ``t`` is at
+byte ``0x40000 + 0x2000 t + 4 s``, I in the low 16 bits and Q in the high 16
+bits. Internally word ``w = s >> 2`` lives in bank ``w & 1`` at RAM address
+``w >> 1``. A flux envelope holds 2,048 real 16-bit samples, sample ``s`` of
+channel ``c`` at ``0x20000 + 0x1000 c + 2 s``. A weight envelope holds 1,024
+complex weights, weight ``m`` of readout tone ``q`` at
+``0x30000 + 0x1000 q + 4 m``, I low, Q high.
+
+Program writes are refused (SLVERR, no write, ``ERR.BUSY_WRITE``) while the
+core is RUNNING. Envelope and weight accesses, read or write, are refused the
+same way unless the block is drained (``STATUS.DRAINED``), because a lane may
+still read them.
+
+Control and status registers
+----------------------------
+
+All registers are 64 bits wide at 8-byte offsets in the CSR window. Unlisted
+bits read zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x52514350
+     - Block identifier
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] RUN (write 1 pulses, reads 0), [1] STOP (write 1 pulses, reads 0),
+       [2] CORE_RESET (level), [3] COMMIT (write 1 requests, reads as
+       pending), [4] SYNC_ARM (write 1 arms, reads as armed), [8] GATE_FORCE
+       (level, keeps every lane clock on)
+   * - 0x010
+     - START_PC
+     - RW
+     - 0
+     - [13:0] first instruction of the program
+   * - 0x018
+     - STATUS
+     - RO
+     - 0
+     - [1:0] core state (0 STOPPED, 1 RUNNING, 2 HALTED), [2] DRAINED,
+       [3] COMMIT_PENDING, [4] SYNC_ARMED, [5] COPY_BUSY, [6] CORE_RESET
+   * - 0x020
+     - ERR
+     - RW1C
+     - 0
+     - Sticky event bits, see Errors
+   * - 0x028
+     - IRQ_EN
+     - RW
+     - 0
+     - [15:0] one enable per ERR bit
+   * - 0x030
+     - HALT_INFO
+     - RO
+     - 0
+     - [13:0] PC of the instruction that halted, [19:16] cause (1 HALT,
+       2 illegal instruction, 3 scratchpad address)
+   * - 0x038
+     - EPOCH
+     - RW
+     - 0
+     - [47:0] timebase value loaded by SYNC (low two bits ignored)
+   * - 0x040
+     - TIMEBASE
+     - RO
+     - 0
+     - [47:0] timebase in the cycle the read is served
+   * - 0x048
+     - CURSOR_START
+     - RO
+     - 0
+     - [47:0] cursor value set at the last RUN
+   * - 0x050
+     - LATE_INFO
+     - RO
+     - 0
+     - [47:0] time and [52:48] lane of the first late event since ERR.LATE
+       was last cleared
+   * - 0x058
+     - SAT
+     - RW1C
+     - 0
+     - [5:0] saturation flag per tone line (lanes 0 to 5), [21:6] per flux
+       channel
+   * - 0x060
+     - RECORD_CFG
+     - RW
+     - 0
+     - [5:0] per-shot record reserve (credits that must be free at a shot
+       boundary)
+   * - 0x068
+     - VERSION
+     - RO
+     - 0
+     - [15:0] active calibration version
+   * - 0x070
+     - ERR_INFO
+     - RO
+     - 0
+     - [3:0] qubit and [12:8] lane of the last DUP_QUBIT, CUT, REPLACED,
+       UNRESOLVED or WINDOW_GAP event
+   * - 0x100 + 8n
+     - LANE_CNT[n]
+     - RO
+     - 0
+     - Lane ``n`` (0 to 23): [31:0] late events, [63:32] unresolved
+       conditional events. Kept through core reset.
+   * - 0x200 + 8n
+     - ACTIVITY[n]
+     - RO
+     - 0
+     - Lane ``n``: [31:0] cycles with the lane clock enabled, [63:32] pulses
+       and windows started. Kept through core reset.
+
+Writing CTRL with RUN set while the core is STOPPED or HALTED starts it (see
+Core states). STOP while RUNNING stops it. RUN and STOP in one write, or RUN
+while RUNNING, do nothing. CORE_RESET wins over RUN.
+
+Errors
+------
+
+ERR bits are sticky and cleared by writing one. ``irq`` is high while
+``ERR & IRQ_EN`` is non-zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Case and outcome
+   * - 0
+     - HALT
+     - The core halted (HALT instruction or an error below)
+   * - 1
+     - ILLEGAL
+     - Illegal instruction: core halts, PC and cause captured
+   * - 2
+     - SPAD
+     - Scratchpad address out of range or unaligned: core halts
+   * - 3
+     - LATE
+     - Late event: muted, counted per lane, first lane and time captured
+   * - 4
+     - UNRESOLVED
+     - Conditional event whose result was not there by its deadline: muted,
+       counted per lane, reported
+   * - 5
+     - DUP_QUBIT
+     - Two operations on one qubit in a bundle: the later operation is
+       dropped whole
+   * - 6
+     - CUT
+     - Pulse on a tone that is still playing: the old pulse is cut at the new
+       pulse's first sample
+   * - 7
+     - REPLACED
+     - Two passing pulses on one tone in one cycle: the later in queue order
+       replaces the earlier
+   * - 8
+     - RECORD_DROP
+     - Window issued with no record credit: the window runs, its record is
+       dropped
+   * - 9
+     - SAT
+     - A line saturated (see SAT)
+   * - 10
+     - SYNC_IGNORED
+     - SYNC arrived while armed but the block was not idle: ignored, arm kept
+   * - 11
+     - BUSY_WRITE
+     - Program write while running, or envelope or weight access while not
+       drained: SLVERR, no write
+   * - 12
+     - WINDOW_GAP
+     - Window on a readout tone starting less than 16 samples after the end
+       of the previous window on that tone: muted, result flagged
+   * - 13
+     - SYNC_DONE
+     - An armed SYNC loaded the timebase
+   * - 14
+     - COMMIT_DONE
+     - A commit took effect
+
+An unmapped address gets DECERR. A full queue stalls issue and is not an
+error.
+
+AXI4 slave
+----------
+
+The port takes INCR, FIXED and WRAP bursts of up to 256 beats, narrow sizes
+and byte strobes. Reads and writes are handled concurrently and each channel
+answers in order of acceptance (no reordering across IDs). A burst that
+crosses windows is answered beat by beat: each beat gets its own outcome, and
+the B response is the worst of the write beats (DECERR over SLVERR over OKAY).
+Any channel may be stalled by the master at any time.
+
+When a read and a write reach the same register or memory word in the same
+cycle, the write is done first and the read returns the written value.
+
+Core states
+-----------
+
+The core is STOPPED after either reset. RUN loads the PC from START_PC, sets
+the timeline cursor to ``TIMEBASE + 4 * 24`` (the rebase lead, 24 cycles) of
+the cycle the run takes effect, captures it in CURSOR_START, and the state
+becomes RUNNING. HALT or an error halts it (HALTED); STOP stops it (STOPPED).
+On a halt or stop the pipeline stops fetching and discards instructions after
+the halting one. Quantum instructions already handed to issue are still
+expanded and their events still play. Mask registers, general registers and
+loop counters keep their values across STOP, HALT and RUN, and are cleared by
+either reset.
+
+The block is drained when the core is STOPPED or HALTED, the issue FIFO is
+empty, issue is idle, every queue and arm stage is empty, no pulse or window
+is active, every lane pipeline is empty and no result is on its way to the
+result registers.
+
+Instruction set
+---------------
+
+Instructions are 32 bits. The major opcode is bits [31:26]. ``rd``, ``rs1``
+and ``rs2`` are at [25:21], [20:16] and [15:11]. Register ``r0`` reads zero
+and ignores writes. Immediates are 16-bit (``imm16`` [15:0]), sign extended
+unless stated. Any major opcode not listed, and an ALU funct not listed, is
+illegal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Major
+     - Mnemonic
+     - Format
+     - Operation
+   * - 0x00
+     - ALU rd, rs1, rs2, f
+     - [3:0] funct
+     - ``rd = rs1 op rs2``: 0 ADD, 1 SUB, 2 AND, 3 OR, 4 XOR, 5 SLT, 6 SLTU,
+       7 SLL, 8 SRL, 9 SRA (shifts by ``rs2[4:0]``); bits [10:4] must be zero
+   * - 0x01 to 0x06
+     - ADDI, ANDI, ORI, XORI, SLTI, SLTIU rd, rs1, imm16
+     - rd, rs1, imm16
+     - ``rd = rs1 op imm``; ANDI, ORI and XORI zero-extend the immediate,
+       SLTIU compares unsigned against the sign-extended immediate
+   * - 0x07 to 0x09
+     - SLLI, SRLI, SRAI rd, rs1, sh
+     - rd, rs1, [4:0]
+     - Shift by a constant; bits [15:5] must be zero
+   * - 0x0a
+     - LUI rd, imm16
+     - rd, imm16
+     - ``rd = imm16 << 16``; rs1 field must be zero
+   * - 0x10
+     - LW rd, imm16(rs1)
+     - rd, rs1, imm16
+     - Load the scratchpad word at byte address ``rs1 + imm``
+   * - 0x11
+     - SW rs2, imm16(rs1)
+     - [25:21] rs2, rs1, imm16
+     - Store ``rs2`` to the scratchpad word at byte address ``rs1 + imm``
+   * - 0x18 to 0x1d
+     - BEQ, BNE, BLT, BGE, BLTU, BGEU rs1, rs2, off
+     - [25:21] rs1, [20:16] rs2, imm16
+     - If the comparison holds, ``PC = PC + off`` (words)
+   * - 0x1e
+     - JAL rd, off21
+     - rd, [20:0]
+     - ``rd = PC + 1``, ``PC = PC + off21`` (words, signed)
+   * - 0x1f
+     - JALR rd, rs1, imm16
+     - rd, rs1, imm16
+     - ``rd = PC + 1``, ``PC = rs1 + imm`` (words)
+   * - 0x20
+     - LSET lc, imm16
+     - [22:21] lc, imm16
+     - Loop counter ``lc`` (0 to 3) = zero-extended imm16
+   * - 0x21
+     - LSETR lc, rs1
+     - [22:21] lc, rs1
+     - Loop counter ``lc`` = ``rs1``
+   * - 0x22
+     - LOOP lc, off
+     - [22:21] lc, imm16
+     - If counter ``lc`` is not zero, decrement it, and if the new value is
+       not zero, ``PC = PC + off``. A body ended by LOOP after ``LSET lc, N``
+       runs N times for N of 1 or more, and once for N = 0
+   * - 0x23
+     - LGET rd, lc
+     - rd, [17:16] lc
+     - ``rd`` = loop counter ``lc``
+   * - 0x28
+     - FMR rd, q
+     - rd, [3:0] q
+     - Fetch measurement result of qubit ``q`` (see below)
+   * - 0x30
+     - QBUNDLE n, wait
+     - [25:24] n-1, [23:0] wait
+     - Bundle header: advance the cursor by ``wait`` samples, then the next
+       ``n`` words (1 to 4) are operation words at the new cursor
+   * - 0x31
+     - QWAITR rs1
+     - rs1
+     - Advance the cursor by ``rs1`` samples (unsigned)
+   * - 0x32
+     - QMASK m, imm16
+     - [23:21] m, imm16 (zero-extended)
+     - Mask register ``m`` (0 to 7) = imm16
+   * - 0x33
+     - QMASKR m, rs1
+     - [23:21] m, rs1
+     - Mask register ``m`` = ``rs1[15:0]``
+   * - 0x34
+     - QSHOT
+     - 
+     - Shot boundary (see Shots and commits)
+   * - 0x3f
+     - HALT
+     - 
+     - Halt the core
+
+An operation word inside a bundle is not decoded by its major opcode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31:24]
+     - Opcode, index into the opcode table
+   * - [23]
+     - 1: the mask is the immediate [22:7]; 0: the mask is mask register
+       [9:7]
+   * - [6]
+     - Conditional
+   * - [5]
+     - Condition on each tone's own qubit (ignores [3:0])
+   * - [4]
+     - Polarity: play if the result bit equals this bit
+   * - [3:0]
+     - Condition qubit
+
+The pipeline has five stages, IF, ID, EX, MEM and WB, and issues one
+instruction a cycle without hazards. Results are forwarded from EX, MEM and
+WB. A load followed at once by a use of its result costs one stall cycle.
+Branches, jumps and LOOP resolve in EX, and a taken one costs two cycles. A
+bundle header followed by ``n`` operation words takes ``n+1`` cycles. Quantum
+instructions, including HALT, are handed to issue in program order through a
+16-entry FIFO, and the pipeline stalls while it is full. A branch into the
+middle of a bundle, or a bundle cut by the end of the program memory, is
+undefined.
+
+Scratchpad addresses are byte addresses 0 to 4,092 and must be multiples of
+four. Any other address halts the core with cause 3 and the store is not done.
+
+FMR waits in two steps. It first waits until issue has expanded every
+operation handed to it before the FMR. It then waits until the qubit's
+completed-measurement count equals its issued-measurement count. Then ``rd``
+is the qubit's result register: [0] bit, [1] late flag, [2] gap flag,
+[15:8] sequence number. A qubit with no issued measurement returns its
+register at once (zero after reset).
+
+Quantum operations
+------------------
+
+Issue keeps a 48-bit cursor in samples. A bundle header adds its wait, and
+QWAITR adds a register. Every operation of a bundle gets the cursor value
+after the header's wait. Issue expands one operation a cycle through one
+opcode-table read, and writes all the events of that step to their queues in
+the same cycle. A step waits while any of its queues is full; no event is
+dropped.
+
+An operation with opcode ``o`` and mask ``M`` (bit ``q`` for qubit ``q``) and
+table entry ``E`` makes these events, all at cursor ``T`` unless stated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry enable
+     - Events
+   * - XY_PHASE_EN
+     - A phase update of ``E.XY_PHASE`` on each XY line ``l`` with
+       ``M[4l+3:4l]`` non-zero, tone mask ``M[4l+3:4l]``
+   * - XY_PULSE_EN
+     - A pulse on each such XY line (envelope start, length, amplitude and
+       flat top from the XY fields). When both are set, the phase update is
+       written first, in an earlier step
+   * - FLUX_EN
+     - A pulse on flux lane ``6+q`` for each ``q`` in ``M``
+   * - RO_EN
+     - A pulse on each readout-drive line ``l`` with ``M[8l+7:8l]`` non-zero
+   * - ACQ_EN
+     - A window on each feedline ``l`` with ``M[8l+7:8l]`` non-zero, at time
+       ``T + E.ACQ_DELAY``; each ``q`` in the mask counts one issued
+       measurement
+
+The steps of one operation are: phase updates (if any), then pulses and
+windows. A conditional on each tone's own qubit whose tones expect different
+sequence numbers is written as one event per distinct number, each with the
+tones that expect it, in ascending tone order, one step each. Every step takes
+one cycle.
+
+Two operations of one bundle whose masks share a qubit: the later operation is
+dropped whole and ERR.DUP_QUBIT is set with the first shared qubit.
+
+A condition names a qubit (or each tone's own qubit, which is qubit ``4l+t``
+for XY tone ``t`` of line ``l``, ``8l+t`` on readout lines and ``c`` on flux
+channel ``c``), a polarity, and the expected sequence number, which is the
+qubit's issued-measurement count (modulo 256) when the event is written.
+
+Opcode table entry
+~~~~~~~~~~~~~~~~~~
+
+An entry is 256 bits at ``0x2000 + 32 o``, bit ``b`` in byte ``b/8`` (little
+endian).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - XY_PULSE_EN
+     - XY pulse
+   * - [1]
+     - XY_PHASE_EN
+     - XY phase update
+   * - [2]
+     - FLUX_EN
+     - Flux pulse
+   * - [3]
+     - RO_EN
+     - Readout-drive pulse
+   * - [4]
+     - ACQ_EN
+     - Acquisition window (a measurement)
+   * - [31:16]
+     - XY_PHASE
+     - Frame increment in units of 2^-16 turn
+   * - [42:32], [59:48], [79:64], [91:80]
+     - XY_START, XY_LEN, XY_AMP, XY_FLAT
+     - XY pulse: first envelope sample, length in samples (1 to 2,048; 0
+       plays nothing), relative amplitude (unsigned, 2^-16 units), flat-top
+       hold count in samples
+   * - [106:96], [123:112], [143:128], [155:144]
+     - FLUX_START, FLUX_LEN, FLUX_AMP, FLUX_FLAT
+     - Flux pulse, same meaning
+   * - [170:160], [187:176], [207:192], [219:208]
+     - RO_START, RO_LEN, RO_AMP, RO_FLAT
+     - Readout-drive pulse, same meaning
+   * - [235:224]
+     - ACQ_LEN
+     - Window length minus one (values below 31 run as 31)
+   * - [245:236]
+     - ACQ_WSTART
+     - First weight
+   * - [255:246]
+     - ACQ_DELAY
+     - Window delay after the operation's time, in samples
+
+Queue entry
+~~~~~~~~~~~
+
+A queue entry is 128 bits, the 48-bit time in [127:80] and the payload in
+[79:0]. The entry format is visible only through behaviour but fixes what an
+event can carry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [79:78]
+     - Type: 0 pulse, 1 phase update, 2 window, 3 shot marker
+   * - [77:70]
+     - Tone mask
+   * - [69], [68], [67], [66:63], [62:55]
+     - Condition: enable, own qubit, polarity, qubit, expected sequence
+   * - [10:0], [22:11], [38:23], [50:39]
+     - Pulse: envelope start, length, amplitude, flat top
+   * - [15:0]
+     - Phase update: increment
+   * - [11:0], [21:12], [22]
+     - Window: length minus one, first weight, record credit
+
+Timeline
+--------
+
+The lane timing constants are in cycles before an event's cycle ``C``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - Release lead
+     - 20
+     - A queue head is released into its lane's arm stage no earlier than
+       cycle ``C - 20``
+   * - Minimum lead
+     - 12
+     - An event released after cycle ``C - 12`` is late
+   * - Entry lead
+     - 10
+     - All arm-stage entries whose cycle is ``C`` leave the arm stage in cycle
+       ``C - 10``, where their conditions are decided
+   * - Lane lead
+     - 8
+     - The decided and merged events reach the lane in cycle ``C - 8``
+   * - Wake lead
+     - 8
+     - The lane clock is enabled from cycle ``C - 8``
+   * - Result latency
+     - 10
+     - A window whose last sample is in ADC cycle ``W`` writes its result
+       register so that it is seen from cycle ``W + 10``
+   * - Rebase lead
+     - 24
+     - RUN and each shot boundary move the cursor to at least
+       ``TIMEBASE + 96`` samples
+   * - Window gap
+     - 16 samples
+     - Minimum gap between windows on one readout tone
+
+Each queue holds 32 entries and releases its head, one a cycle, into its
+lane's arm stage of eight entries when the head's cycle ``C`` is at most 20
+cycles ahead and the arm stage has room. The head is released even if its time
+is already past. An event is late when it is released after cycle ``C - 12``,
+or when its time is earlier than the time of the event released before it on
+the same queue. A late pulse or phase update is muted and never emitted; a
+late window runs muted and still produces a result flagged late. Shot markers
+are never late. Each late event increments the lane's late count and sets
+ERR.LATE; the first captures LATE_INFO. Whether an event is late depends only
+on the queue contents and the timebase, never on the power state.
+
+All arm-stage entries whose cycle is ``C`` leave together in cycle
+``C - 10``. There each condition is decided: the event passes if it is not
+conditional, or if the named qubit's result register holds the expected
+sequence number and its bit equals the polarity. If the result register does
+not yet hold the expected sequence number the event is muted as unresolved,
+counted and reported. A conditional pulse that depends on a window whose last
+sample is in ADC cycle ``W`` therefore plays if its cycle ``C`` is at least
+``W + 20``. A muted phase update never changes the frame and a muted pulse
+plays nothing.
+
+Of the passing events for one tone in one cycle, the phase updates all apply
+at their own samples, and of the pulses the last in queue order wins (earlier
+ones are dropped and reported as REPLACED). A pulse on a tone still playing
+cuts the old pulse at the new pulse's first sample (reported as CUT). A phase
+update and a pulse at the same sample apply the phase first.
+
+SYNC
+~~~~
+
+``sync_in`` is registered once. A rising edge of the registered SYNC while
+SYNC_ARM is set is honoured when the block is drained (and the core is not
+running): the timebase reads EPOCH (with the low bits cleared) in the second
+cycle after the cycle in which ``sync_in`` first went high, every phase
+accumulator reads zero in that cycle, SYNC_ARM clears and ERR.SYNC_DONE is
+set. Otherwise the edge is ignored, SYNC_ARM stays set and ERR.SYNC_IGNORED is
+set.
+
+Tone synthesis
+--------------
+
+Each tone ``j`` has a 32-bit frequency word ``f`` and amplitude ``A`` in the
+active calibration, a 32-bit phase accumulator ``acc`` and a 16-bit frame
+``theta``. The accumulator never stops: in every cycle ``acc`` advances by
+``4 f`` modulo 2^32. It is zero in the first cycle after ``rst_n`` and after a
+SYNC. The phase of sample ``k`` of a cycle is
+``p = acc + k f + (theta_k << 16)`` modulo 2^32, where ``theta_k`` is the
+frame in force at that sample. A phase update of ``d`` at time ``T`` adds
+``d`` to the frame from sample ``T`` on. The frame is zero after either
+reset.
+
+Sine and cosine come from a quarter-wave table with a first-order correction.
+With ``K = 131071``, tables ``S[n] = round(K sin(pi n / 2048))`` and
+``D[n] = round(16 K (pi / 2048) sin(pi n / 2048))`` for n = 0 to 1,024, the
+quadrant ``Q = p[31:30]``, index ``i = p[29:20]`` and fraction ``r = p[19:4]``,
+the first quadrant values are
+
+``s = S[i] + ((D[1024 - i] r + 2^19) >> 20)``
+
+``c = S[1024 - i] - ((D[i] r + 2^19) >> 20)``
+
+and sine and cosine are ``(s, c)``, ``(c, -s)``, ``(-s, -c)`` and ``(-c, s)``
+for quadrants 0 to 3. Both are 18-bit two's complement.
+
+A pulse that starts at time ``T`` with envelope start ``e0``, length ``L``,
+relative amplitude ``a`` and flat top ``F`` plays ``L + F`` samples. With
+``h = L >> 1``, sample ``n`` of the pulse (``n`` = 0 to ``L + F - 1``) uses
+envelope sample ``e0 + m`` (modulo 2,048) where ``m = n`` for ``n < h``,
+``m = h`` for ``h <= n < h + F`` and ``m = n - F`` after. The effective
+amplitude is ``g = (A a) >> 16``. The scaled envelope is
+``u = (v g + 2^11) >>> 12`` for each of I and Q of the envelope sample ``v``
+(20-bit). The tone contributes ``y_I = u_I c - u_Q s`` and
+``y_Q = u_I s + u_Q c`` at full precision, the line sums the contributions of
+its playing tones, and the output is ``(sum + 2^20) >>> 21`` saturated to 16
+bits. A saturated sample sets the line's SAT bit and ERR.SAT. A line with no
+tone playing outputs zero.
+
+Flux
+----
+
+A flux pulse plays its envelope with the same length and flat-top rule. With
+the channel's active scale ``S`` (signed 16-bit), offset ``O`` (signed
+16-bit) and the pulse's amplitude ``a``, the effective scale is
+``g = (S a) >>> 16`` and each sample is ``w = (v g + 2^14) >>> 15`` (17-bit).
+The output is ``O + w`` saturated to 16 bits. Between pulses the channel holds
+``O + w`` of the last sample played, with the active offset, so a commit that
+changes ``O`` moves the held output. After either reset ``w`` is zero.
+
+Readout
+-------
+
+Each feedline has eight tones. Tone ``t`` of feedline ``l`` (qubit
+``q = 8l + t``) demodulates with the phase accumulator of readout-drive tone
+``16 + q``, without its frame. A window at time ``T`` of length ``N`` (32 to
+4,096) with first weight ``m0`` takes the ADC samples at times ``T`` to
+``T + N - 1``. For sample ``n`` of the window, ``m = min(m0 + n, 1023)`` and
+``(w_I, w_Q)`` is weight ``m``, ``(c, s)`` are the cosine and sine of
+``acc + k f`` for that sample (frame excluded), and the kernel is
+
+``k_I = (w_I c + w_Q s + 2^16) >>> 17``,
+``k_Q = (w_Q c - w_I s + 2^16) >>> 17``.
+
+With the ADC sample ``(x_I, x_Q)``, the products are
+``x_I k_I - x_Q k_Q`` and ``x_I k_Q + x_Q k_I``. In each cycle the products of
+the window's samples in that cycle are summed and the sum, shifted right
+arithmetically by 9, is added to the 32-bit accumulators ``(I, Q)``, which
+start at zero.
+
+At the end the discriminator forms ``R = (I cos - Q sin) >>> 15`` with the
+tone's active rotation ``cos`` and ``sin`` (signed 16-bit) and the bit is
+``R > thr`` with the tone's signed 32-bit threshold. The result register of
+qubit ``q`` takes the bit, the late and gap flags and the incremented sequence
+number. A muted window (late or closer than the window gap) still completes at
+its end, with ``I = Q = 0``, bit 0 and its flag set.
+
+Weights are kept in one single-port bank per tone. Windows on a tone must
+start at least 16 samples after the previous window on that tone ends, or the
+later one is muted and ERR.WINDOW_GAP is set.
+
+Results, records and credits
+----------------------------
+
+The results window holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000 + 8q
+     - RESULT[q]
+     - RO
+     - [0] bit, [1] late, [2] gap, [15:8] sequence number of qubit ``q``.
+       Reset by either reset
+   * - 0x100
+     - RECORD_LO
+     - RO
+     - Low 64 bits of the oldest record (no pop)
+   * - 0x108
+     - RECORD_HI
+     - RO, pops
+     - High 64 bits of the oldest record; the read pops it. An empty FIFO
+       reads zero (valid bit clear) and pops nothing
+   * - 0x110
+     - RECORD_COUNT
+     - RO
+     - [5:0] records held, [13:8] free credits
+   * - 0x118
+     - SHOT_COUNT
+     - RO
+     - [31:0] shots closed since ``rst_n``
+
+A record is written for every window, one per window per feedline, in window
+order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [47:0]
+     - Window time
+   * - [63:48]
+     - Calibration version the window ran under
+   * - [71:64]
+     - Tone mask
+   * - [79:72]
+     - Result bits, bit ``t`` for tone ``t``
+   * - [80], [81]
+     - Late, gap
+   * - [82]
+     - Feedline
+   * - [126:96]
+     - Shot index: shots closed on this feedline before the window
+   * - [127]
+     - Valid (set in every record)
+
+The FIFO holds 32 records. Issue takes one credit per window it writes and
+the credit returns when the host pops the record. A window written with no
+credit left still runs, but its record is dropped, counted and reported as
+RECORD_DROP. At the end of a core reset the free credit count is set to the
+FIFO's free entries, and records of windows cancelled by the reset are never
+written.
+
+Shots and commits
+-----------------
+
+QSHOT writes a shot marker into both acquisition queues at the cursor. A
+shot closes when both feedlines' markers have passed every earlier window.
+Then issue moves the cursor to at least ``TIMEBASE + 96``. Before it does,
+issue stalls while fewer credits are free than RECORD_CFG asks, and while a
+commit is pending it stalls until the block's timeline is drained, the commit
+copy runs and the version steps.
+
+A commit copies the shadow calibration to the active copy: the registers at
+once and the opcode table one entry a cycle, then the version increments.
+While the copy runs (COPY_BUSY), quantum issue does not expand, in every core
+state and through a core reset, and host writes to the shadow copy and the
+opcode table wait (the AXI write is not completed). A shadow write accepted
+before the copy starts is part of the new version, a write waiting on the copy
+lands after it. A commit requested while the core is STOPPED or HALTED waits
+for the block to drain and then takes effect. A pulse or window always runs
+with one version, and records carry it.
+
+Calibration registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Offsets within the calibration shadow window (the active window has the same
+layout).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x000 + 8j
+     - TONE[j]
+     - Tone ``j`` (0 to 31): [31:0] frequency, [47:32] amplitude (unsigned)
+   * - 0x100 + 8c
+     - FLUX[c]
+     - Channel ``c``: [15:0] scale, [31:16] offset (signed)
+   * - 0x180 + 8q
+     - DISC[q]
+     - Readout tone of qubit ``q``: [15:0] cos, [31:16] sin (signed), [63:32]
+       threshold (signed)
+
+All calibration registers reset to zero on ``rst_n`` and keep their values
+through a core reset.
+
+Example: the Bell-state program
+-------------------------------
+
+The unified quantum platform paper (Workflow Verification section, Table II)
+prepares a Bell state with a Hadamard on qubit 0, a CNOT from qubit 0 to 1 and
+a measurement of both qubits, each fetched after it. In this encoding the
+Hadamard is a frame turn of pi plus a Y90 pulse, and the CNOT a Y-90 on the
+target, a CZ flux pulse and a Y90 on the target. The opcode table for it is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Entry
+   * - 0x01
+     - H
+     - XY phase 0x8000, XY pulse of the Y90 envelope
+   * - 0x02
+     - Y90
+     - XY pulse of the Y90 envelope
+   * - 0x03
+     - YM90
+     - XY pulse of the Y-90 envelope
+   * - 0x04
+     - CZ
+     - Flux pulse
+   * - 0x10
+     - MEAS
+     - Readout-drive pulse and a window
+
+and the program is::
+
+    0x000  c8000001  QMASK   m0, 0x0001        ; q0
+    0x001  c8200002  QMASK   m1, 0x0002        ; q1
+    0x002  c0000000  QBUNDLE 1, wait 0
+    0x003  01000000    H     m0
+    0x004  c0000020  QBUNDLE 1, wait 32
+    0x005  03000080    YM90  m1
+    0x006  c0000020  QBUNDLE 1, wait 32
+    0x007  04000000    CZ    m0
+    0x008  c0000040  QBUNDLE 1, wait 64
+    0x009  02000080    Y90   m1
+    0x00a  c1000020  QBUNDLE 2, wait 32
+    0x00b  10000000    MEAS  m0
+    0x00c  10000080    MEAS  m1
+    0x00d  a0200000  FMR     r1, q0
+    0x00e  a0400001  FMR     r2, q1
+    0x00f  44200000  SW      r1, 0(r0)
+    0x010  44400004  SW      r2, 4(r0)
+    0x011  fc000000  HALT
+
+Both measurements share one bundle, so both windows start at the same sample
+on feedline 0. Each fetch stalls until its window has been discriminated.
