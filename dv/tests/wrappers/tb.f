@@ -1,0 +1,1 @@
+dv/tests/wrappers/rqc_wrappers_tb.v
