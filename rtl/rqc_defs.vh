@@ -281,4 +281,129 @@
 `define RQC_SINCOS_INDEX_W    10
 `define RQC_SINCOS_FRAC_W     16
 
+// ---------------------------------------------------------------------------
+// Host port and calibration bank
+// ---------------------------------------------------------------------------
+
+// AXI responses and burst types
+`define RQC_AXI_RESP_OKAY     2'b00
+`define RQC_AXI_RESP_SLVERR   2'b10
+`define RQC_AXI_RESP_DECERR   2'b11
+`define RQC_AXI_BURST_FIXED   2'b00
+`define RQC_AXI_BURST_INCR    2'b01
+`define RQC_AXI_BURST_WRAP    2'b10
+
+// Host port access kinds and register bus targets
+`define RQC_HP_KIND_W         3
+`define RQC_HP_KIND_CSR       3'd0
+`define RQC_HP_KIND_REGBUS    3'd1
+`define RQC_HP_KIND_PROG      3'd2
+`define RQC_HP_KIND_SPAD      3'd3
+`define RQC_HP_KIND_LMEM      3'd4
+`define RQC_HP_KIND_DECERR    3'd5
+`define RQC_HP_RB_CAL         2'd0
+`define RQC_HP_RB_RES         2'd1
+`define RQC_HP_RB_TL          2'd2
+`define RQC_HP_RB_PWR         2'd3
+
+// Memory sizes behind the host port
+`define RQC_PROG_DEPTH        16384
+`define RQC_PROG_ADDR_W       14
+`define RQC_SPAD_DEPTH        1024
+`define RQC_SPAD_ADDR_W       10
+`define RQC_OP_DEPTH          256
+
+// Lane memory bus selects
+`define RQC_LMEM_SEL_W        7
+`define RQC_LMEM_ADDR_W       8
+`define RQC_LMEM_DATA_W       128
+`define RQC_LMEM_SEL_FLUX     7'd64
+`define RQC_LMEM_SEL_WEIGHT   7'd80
+
+// Calibration window offsets
+`define RQC_CAL_TONE          11'h000
+`define RQC_CAL_FLUX          11'h100
+`define RQC_CAL_DISC          11'h180
+`define RQC_CAL_TONE_FREQ     31:0
+`define RQC_CAL_TONE_AMP      47:32
+`define RQC_CAL_FLUX_SCALE    15:0
+`define RQC_CAL_FLUX_OFFSET   31:16
+`define RQC_CAL_DISC_COS      15:0
+`define RQC_CAL_DISC_SIN      31:16
+`define RQC_CAL_DISC_THR      63:32
+
+// Register fields without a define above
+`define RQC_START_PC_PC       13:0
+`define RQC_HALT_INFO_PC      13:0
+`define RQC_HALT_INFO_CAUSE   19:16
+`define RQC_EPOCH_TIME        47:0
+`define RQC_TIMEBASE_TIME     47:0
+`define RQC_CURSOR_TIME       47:0
+`define RQC_LATE_INFO_TIME    47:0
+`define RQC_LATE_INFO_LANE    52:48
+`define RQC_SAT_TONE_LINE     5:0
+`define RQC_SAT_FLUX          21:6
+`define RQC_RECORD_CFG_RESERVE 5:0
+`define RQC_VERSION_VALUE     15:0
+`define RQC_ERR_INFO_QUBIT    3:0
+`define RQC_ERR_INFO_LANE     12:8
+`define RQC_LANE_CNT_LATE     31:0
+`define RQC_LANE_CNT_UNRESOLVED 63:32
+`define RQC_ACTIVITY_CYCLES   31:0
+`define RQC_ACTIVITY_STARTS   63:32
+`define RQC_SHOT_COUNT_VALUE  31:0
+
+// Window strides
+`define RQC_CSR_LANE_STRIDE   12'h008
+`define RQC_TONE_ENV_STRIDE   20'h02000
+`define RQC_FLUX_ENV_STRIDE   20'h01000
+`define RQC_WEIGHT_STRIDE     20'h01000
+`define RQC_OP_ENTRY_STRIDE   12'h020
+
+// ---------------------------------------------------------------------------
+// Readout and results
+// ---------------------------------------------------------------------------
+
+// Acquisition datapath widths
+`define RQC_WEIGHT_W          16
+`define RQC_WEIGHT_DEPTH      256
+`define RQC_WEIGHT_LAST       1023
+`define RQC_ACQ_KERNEL_W      18
+`define RQC_ACQ_PRODUCT_W     31
+`define RQC_ACQ_SUM_SHIFT     9
+`define RQC_ACQ_ACC_W         32
+`define RQC_DISC_W            16
+`define RQC_DISC_THR_W        32
+`define RQC_DISC_SHIFT        15
+`define RQC_WIN_LEN_W         12
+`define RQC_WIN_LEN_MIN       31
+`define RQC_WIN_WSTART_W      10
+`define RQC_WIN_CYCLES_W      11
+
+// Result register and record FIFO
+`define RQC_RR_W              16
+`define RQC_REC_COUNT_W       6
+`define RQC_REC_SHOT_W        31
+`define RQC_SHOT_COUNT_W      32
+`define RQC_RES_COUNT_HELD    5:0
+`define RQC_RES_COUNT_FREE    13:8
+
+
+// ---------------------------------------------------------------------------
+// Timeline
+// ---------------------------------------------------------------------------
+
+// Class of an event leaving an arm stage
+`define RQC_TL_CLASS_W        3
+`define RQC_TL_CLASS_NONE     3'd0
+`define RQC_TL_CLASS_PULSE    3'd1
+`define RQC_TL_CLASS_PHASE    3'd2
+`define RQC_TL_CLASS_WINDOW   3'd3
+`define RQC_TL_CLASS_LATE_WIN 3'd4
+`define RQC_TL_CLASS_MARKER   3'd5
+`define RQC_TL_CLASS_MUTED    3'd6
+
+// Slot copy of an entry's payload, up to the pulse's flat top
+`define RQC_TL_PAYLOAD_W      51
+
 `endif

@@ -1,0 +1,505 @@
+"""Bit-exact fixed-point model of tone synthesis, flux and readout."""
+
+from collections import deque
+from dataclasses import dataclass
+import math
+
+import numpy as np
+
+SAMPLES = 4
+LANE_LEAD = 8
+RESULT_DELAY = 9
+ENV_SAMPLES = 2048
+WEIGHT_SAMPLES = 1024
+MASK16 = (1 << 16) - 1
+MASK32 = (1 << 32) - 1
+TRIG_K = 131071
+TRIG_W = 18
+DAC_W = 16
+ADC_W = 12
+ACC_W = 32
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def saturate(value, width):
+    high = (1 << (width - 1)) - 1
+    low = -(1 << (width - 1))
+    if value > high:
+        return high, True
+    if value < low:
+        return low, True
+    return value, False
+
+
+def fits(value, width):
+    return -(1 << (width - 1)) <= value < (1 << (width - 1))
+
+
+# Sine and cosine
+
+def _table_round(x):
+    return int(math.floor(x + 0.5))
+
+
+SIN_TABLE = [_table_round(TRIG_K * math.sin(math.pi * n / 2048)) for n in range(1025)]
+SLOPE_TABLE = [_table_round(16 * TRIG_K * (math.pi / 2048) * math.sin(math.pi * n / 2048))
+               for n in range(1025)]
+
+
+def sincos(phase):
+    """Return (sin, cos) of a 32-bit phase as 18-bit signed integers."""
+    phase &= MASK32
+    quadrant = phase >> 30
+    index = (phase >> 20) & 0x3FF
+    frac = (phase >> 4) & 0xFFFF
+    s = SIN_TABLE[index] + ((SLOPE_TABLE[1024 - index] * frac + (1 << 19)) >> 20)
+    c = SIN_TABLE[1024 - index] - ((SLOPE_TABLE[index] * frac + (1 << 19)) >> 20)
+    if quadrant == 0:
+        return s, c
+    if quadrant == 1:
+        return c, -s
+    if quadrant == 2:
+        return -s, -c
+    return -c, s
+
+
+def sincos_array(phases):
+    """Vectorized sincos() over an integer array of phases."""
+    phases = np.asarray(phases, dtype=np.int64) & MASK32
+    sin_table = np.array(SIN_TABLE, dtype=np.int64)
+    slope_table = np.array(SLOPE_TABLE, dtype=np.int64)
+    quadrant = phases >> 30
+    index = (phases >> 20) & 0x3FF
+    frac = (phases >> 4) & 0xFFFF
+    s = sin_table[index] + ((slope_table[1024 - index] * frac + (1 << 19)) >> 20)
+    c = sin_table[1024 - index] - ((slope_table[index] * frac + (1 << 19)) >> 20)
+    sin = np.choose(quadrant, [s, c, -s, -c])
+    cos = np.choose(quadrant, [c, -s, -c, s])
+    return sin, cos
+
+
+# Pulse arithmetic shared by tones and flux
+
+def envelope_offset(n, length, flat):
+    """Envelope offset m of pulse sample n under the flat-top rule."""
+    half = length >> 1
+    if n < half:
+        return n
+    if n < half + flat:
+        return half
+    return n - flat
+
+
+def tone_gain(cal_amp, pulse_amp):
+    return ((cal_amp & MASK16) * (pulse_amp & MASK16)) >> 16
+
+
+def scale_envelope(v, gain):
+    return (v * gain + (1 << 11)) >> 12
+
+
+def tone_products(u_i, u_q, sin, cos):
+    return u_i * cos - u_q * sin, u_i * sin + u_q * cos
+
+
+def round_line(total):
+    return saturate((total + (1 << 20)) >> 21, DAC_W)
+
+
+def flux_gain(scale, pulse_amp):
+    return (signed(scale, 16) * (pulse_amp & MASK16)) >> 16
+
+
+def flux_scaled(v, gain):
+    return (v * gain + (1 << 14)) >> 15
+
+
+@dataclass
+class PulseEvent:
+    """One pulse as presented to a lane: position, envelope start, length, amplitude, flat top."""
+    pos: int
+    start: int
+    length: int
+    amp: int
+    flat: int = 0
+
+
+@dataclass
+class _Playing:
+    start: int
+    length: int
+    amp: int
+    flat: int
+    n: int = 0
+
+    @property
+    def total(self):
+        return self.length + self.flat
+
+    def next_offset(self):
+        m = envelope_offset(self.n, self.length, self.flat)
+        self.n += 1
+        return (self.start + m) % ENV_SAMPLES
+
+
+@dataclass
+class LineOutput:
+    samples: list
+    word: int
+    sat: bool
+    cuts: list
+    playing: bool
+    active: bool
+
+
+def pack_complex_word(samples):
+    word = 0
+    for k, (i, q) in enumerate(samples):
+        word |= ((q & MASK16) << 16 | (i & MASK16)) << (32 * k)
+    return word
+
+
+def unpack_complex_word(word, width=16):
+    mask = (1 << width) - 1
+    out = []
+    for k in range(SAMPLES):
+        lane = word >> (2 * width * k)
+        out.append((signed(lane & mask, width), signed((lane >> width) & mask, width)))
+    return out
+
+
+class ToneLine:
+    """One tone-synthesis line, stepped once per cycle.
+
+    step() takes the line's lane inputs of the current cycle E and returns the
+    DAC word of the current cycle, so an event presented in E plays from
+    E + 8. Every tone's accumulator runs on the ungated clock and reads zero
+    in the first step after reset() or a step with sync_clear set.
+    """
+
+    def __init__(self, tones, envelopes=None, freq=None, amp=None):
+        self.tones = tones
+        self.envelopes = envelopes or [[(0, 0)] * ENV_SAMPLES for _ in range(tones)]
+        self.freq = list(freq) if freq is not None else [0] * tones
+        self.amp = list(amp) if amp is not None else [0] * tones
+        self.acc = [0] * tones
+        self._acc_next = [0] * tones
+        self.frame = [0] * tones
+        self.playing = [None] * tones
+        self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+        self.cycle = 0
+
+    def reset(self):
+        """Reset of the whole block: accumulators, frames and pulses cleared."""
+        self._acc_next = [0] * self.tones
+        self.core_reset()
+
+    def core_reset(self):
+        """Core reset: frames, pulses and events in flight cleared, accumulators kept."""
+        self.frame = [0] * self.tones
+        self.playing = [None] * self.tones
+        self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+
+    @property
+    def playing_any(self):
+        return any(p is not None for p in self.playing)
+
+    def set_envelope(self, tone, samples):
+        self.envelopes[tone] = list(samples)
+
+    def step(self, pulses=None, phases=None, freq=None, amp=None, sync_clear=False):
+        """Advance one cycle.
+
+        pulses maps a tone to a PulseEvent, phases maps a tone to four frame
+        increments (one per position); both are the inputs presented this
+        cycle. freq and amp replace the active calibration from this cycle on.
+        """
+        if freq is not None:
+            self.freq = list(freq)
+        if amp is not None:
+            self.amp = list(amp)
+        if sync_clear:
+            self._acc_next = [0] * self.tones
+        self.acc = self._acc_next
+        self._acc_next = [(a + 4 * f) & MASK32 for a, f in zip(self.acc, self.freq)]
+
+        due = self._pending[0]
+        self._pending.append((dict(pulses or {}), dict(phases or {})))
+        due_pulses, due_phases = due if due is not None else ({}, {})
+
+        samples = []
+        sat = False
+        cuts = []
+        active = bool(due_phases)
+        for k in range(SAMPLES):
+            total_i = 0
+            total_q = 0
+            for tone in range(self.tones):
+                incs = due_phases.get(tone)
+                if incs is not None:
+                    self.frame[tone] = (self.frame[tone] + incs[k]) & MASK16
+                event = due_pulses.get(tone)
+                if event is not None and event.pos == k and event.length > 0:
+                    old = self.playing[tone]
+                    if old is not None and old.n < old.total:
+                        cuts.append(tone)
+                    self.playing[tone] = _Playing(event.start & 0x7FF, event.length,
+                                                  event.amp & MASK16, event.flat)
+                pulse = self.playing[tone]
+                if pulse is None:
+                    continue
+                active = True
+                env_i, env_q = self.envelopes[tone][pulse.next_offset()]
+                if pulse.n >= pulse.total:
+                    self.playing[tone] = None
+                gain = tone_gain(self.amp[tone], pulse.amp)
+                phase = (self.acc[tone] + k * self.freq[tone] + (self.frame[tone] << 16)) & MASK32
+                sin, cos = sincos(phase)
+                y_i, y_q = tone_products(scale_envelope(env_i, gain),
+                                         scale_envelope(env_q, gain), sin, cos)
+                total_i += y_i
+                total_q += y_q
+            out_i, sat_i = round_line(total_i)
+            out_q, sat_q = round_line(total_q)
+            sat = sat or sat_i or sat_q
+            samples.append((out_i, out_q))
+        self.cycle += 1
+        playing = any(p is not None for p in self.playing)
+        return LineOutput(samples, pack_complex_word(samples), sat, cuts, playing, active)
+
+
+# Flux
+
+def pack_real_word(samples):
+    word = 0
+    for k, v in enumerate(samples):
+        word |= (v & MASK16) << (16 * k)
+    return word
+
+
+class FluxChannel:
+    """One flux channel, stepped once per cycle like ToneLine."""
+
+    def __init__(self, envelope=None, scale=0, offset=0):
+        self.envelope = list(envelope) if envelope is not None else [0] * ENV_SAMPLES
+        self.scale = scale
+        self.offset = offset
+        self.held = 0
+        self.playing = None
+        self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+
+    def reset(self):
+        self.held = 0
+        self.playing = None
+        self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+
+    def step(self, pulse=None, scale=None, offset=None):
+        """Return (four samples, packed word, saturated, cut) of the current cycle."""
+        if scale is not None:
+            self.scale = scale
+        if offset is not None:
+            self.offset = offset
+        event = self._pending[0]
+        self._pending.append(pulse)
+        samples = []
+        sat = False
+        cut = False
+        for k in range(SAMPLES):
+            if event is not None and event.pos == k and event.length > 0:
+                if self.playing is not None and self.playing.n < self.playing.total:
+                    cut = True
+                self.playing = _Playing(event.start & 0x7FF, event.length,
+                                        event.amp & MASK16, event.flat)
+            pulse = self.playing
+            if pulse is not None:
+                v = signed(self.envelope[pulse.next_offset()], 16)
+                if pulse.n >= pulse.total:
+                    self.playing = None
+                self.held = flux_scaled(v, flux_gain(self.scale, pulse.amp))
+            value, flag = saturate(signed(self.offset, 16) + self.held, DAC_W)
+            sat = sat or flag
+            samples.append(value)
+        return samples, pack_real_word(samples), sat, cut
+
+
+# Readout
+
+def kernel(weight_i, weight_q, sin, cos):
+    k_i = (weight_i * cos + weight_q * sin + (1 << 16)) >> 17
+    k_q = (weight_q * cos - weight_i * sin + (1 << 16)) >> 17
+    return k_i, k_q
+
+
+def kernel_array(weight_i, weight_q, sin, cos):
+    """Vectorized kernel() over integer arrays."""
+    k_i = (weight_i * cos + weight_q * sin + (1 << 16)) >> 17
+    k_q = (weight_q * cos - weight_i * sin + (1 << 16)) >> 17
+    return k_i, k_q
+
+
+def discriminate(acc_i, acc_q, rot_cos, rot_sin, threshold):
+    r = (acc_i * signed(rot_cos, 16) - acc_q * signed(rot_sin, 16)) >> 15
+    return r, int(r > signed(threshold, 32))
+
+
+@dataclass
+class WindowEvent:
+    """One tone's window as presented by the timeline."""
+    pos: int
+    len_m1: int
+    wstart: int
+    late: bool = False
+    gap: bool = False
+    first: bool = True
+    mask: int = 1
+    credit: bool = True
+
+    @property
+    def length(self):
+        return max(self.len_m1, 31) + 1
+
+
+@dataclass
+class Result:
+    tone: int
+    bit: int
+    late: bool
+    gap: bool
+    acc_i: int
+    acc_q: int
+    time: int
+    first: bool
+    mask: int
+    credit: bool
+    r: int = 0
+
+
+@dataclass
+class _Window:
+    event: WindowEvent
+    time: int
+    start_cycle: int
+    n: int = 0
+    acc_i: int = 0
+    acc_q: int = 0
+
+    @property
+    def muted(self):
+        return self.event.late or self.event.gap
+
+
+@dataclass
+class Marker:
+    """A shot marker: presented in one cycle, due no earlier than the last result of the windows before it."""
+    presented: int
+    not_before: int
+
+
+class Feedline:
+    """One acquisition feedline of eight tones, stepped once per cycle.
+
+    step() takes the ADC samples, readout-drive accumulators and frequencies
+    and timebase of the current cycle, plus the window and marker inputs
+    presented this cycle, and returns the results due in the current cycle.
+    A window presented in E starts in ADC cycle E + 8 and reports in W + 9.
+    """
+
+    def __init__(self, tones=8, weights=None, rot_cos=None, rot_sin=None, threshold=None):
+        self.tones = tones
+        self.weights = weights or [[(0, 0)] * WEIGHT_SAMPLES for _ in range(tones)]
+        self.rot_cos = list(rot_cos) if rot_cos is not None else [0] * tones
+        self.rot_sin = list(rot_sin) if rot_sin is not None else [0] * tones
+        self.threshold = list(threshold) if threshold is not None else [0] * tones
+        self.reset()
+
+    def reset(self):
+        self.cycle = 0
+        self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+        self.active = [[] for _ in range(self.tones)]
+        self._results = {}
+        self.markers = []
+        self._last_result_cycle = -1
+
+    def step(self, adc, acc, freq, timebase, windows=None, marker=False):
+        """adc is four (I, Q) pairs; windows maps a tone to a WindowEvent."""
+        cycle = self.cycle
+        due = self._pending[0]
+        self._pending.append((dict(windows or {}), marker, cycle))
+        if due is not None:
+            due_windows, due_marker, presented = due
+            for tone, event in sorted(due_windows.items()):
+                window = _Window(event, (timebase & ~3) + event.pos, cycle)
+                self.active[tone].append(window)
+                last = cycle + ((event.pos + event.length - 1) >> 2)
+                self._last_result_cycle = max(self._last_result_cycle, last + RESULT_DELAY)
+            if due_marker:
+                self.markers.append(Marker(presented, max(self._last_result_cycle, presented + 1)))
+
+        for tone in range(self.tones):
+            for window in self.active[tone]:
+                sum_i = 0
+                sum_q = 0
+                for k in range(SAMPLES):
+                    n = (cycle - window.start_cycle) * SAMPLES + k - window.event.pos
+                    if n < 0 or n >= window.event.length:
+                        continue
+                    if not window.muted:
+                        m = min(window.event.wstart + n, WEIGHT_SAMPLES - 1)
+                        weight_i, weight_q = self.weights[tone][m]
+                        sin, cos = sincos(acc[tone] + k * freq[tone])
+                        k_i, k_q = kernel(weight_i, weight_q, sin, cos)
+                        x_i, x_q = adc[k]
+                        sum_i += x_i * k_i - x_q * k_q
+                        sum_q += x_i * k_q + x_q * k_i
+                    window.n = n + 1
+                if not window.muted:
+                    window.acc_i = signed(window.acc_i + (sum_i >> 9), ACC_W)
+                    window.acc_q = signed(window.acc_q + (sum_q >> 9), ACC_W)
+            for window in [w for w in self.active[tone] if w.n >= w.event.length]:
+                self.active[tone].remove(window)
+                self._results.setdefault(cycle + RESULT_DELAY, []).append(
+                    self._finish(tone, window))
+
+        self.cycle += 1
+        return sorted(self._results.pop(cycle, []), key=lambda r: r.tone)
+
+    def _finish(self, tone, window):
+        event = window.event
+        if window.muted:
+            return Result(tone, 0, event.late, event.gap, 0, 0, window.time, event.first,
+                          event.mask, event.credit, 0)
+        r, bit = discriminate(window.acc_i, window.acc_q, self.rot_cos[tone],
+                              self.rot_sin[tone], self.threshold[tone])
+        return Result(tone, bit, False, False, window.acc_i, window.acc_q, window.time,
+                      event.first, event.mask, event.credit, r)
+
+    @property
+    def busy(self):
+        return any(self.active) or bool(self._results) or any(
+            p is not None and (p[0] or p[1]) for p in self._pending)
+
+
+# Memory images
+
+def envelope_words(samples):
+    """Pack 2,048 complex samples into 512 words of four; word w goes to bank w & 1, address w >> 1."""
+    return [pack_complex_word(samples[4 * w:4 * w + 4]) for w in range(len(samples) // 4)]
+
+
+def flux_words(samples):
+    words = []
+    for w in range(len(samples) // 8):
+        word = 0
+        for k, v in enumerate(samples[8 * w:8 * w + 8]):
+            word |= (v & MASK16) << (16 * k)
+        words.append(word)
+    return words
+
+
+def weight_words(weights):
+    """Pack 1,024 complex weights into 256 words of four."""
+    return [pack_complex_word(weights[4 * w:4 * w + 4]) for w in range(len(weights) // 4)]

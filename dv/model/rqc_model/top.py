@@ -1,0 +1,489 @@
+"""Transaction-level model of the whole block, stepped per cycle from a SYNC."""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+from . import dsp
+from .device import drive_area
+from .isa import Core, HALT_ILLEGAL, HALT_SPAD
+from .issue import (
+    EV_MARKER,
+    LANE_FLUX0,
+    Issue,
+    RECORD_DEPTH,
+)
+from .timeline import MIN_LEAD, REBASE_LEAD, RELEASE_LEAD, Timeline
+
+NUM_TONES = 32
+NUM_QUBITS = 16
+XY_LINES = 4
+RO_LINES = 2
+FLUX_CHANNELS = 16
+MASK16 = 0xFFFF
+
+# Lower bound, in cycles, from an entry's fetch slot to its queue write.
+ISSUE_MIN_LATENCY = 2
+# Events released this close to the late limit are listed as tight.
+TIGHT_MARGIN = 8
+
+
+@dataclass
+class Calibration:
+    """Active calibration values, as the host writes them to the shadow copy."""
+
+    tone_freq: list = field(default_factory=lambda: [0] * NUM_TONES)
+    tone_amp: list = field(default_factory=lambda: [0] * NUM_TONES)
+    flux_scale: list = field(default_factory=lambda: [0] * FLUX_CHANNELS)
+    flux_offset: list = field(default_factory=lambda: [0] * FLUX_CHANNELS)
+    disc_cos: list = field(default_factory=lambda: [0] * NUM_QUBITS)
+    disc_sin: list = field(default_factory=lambda: [0] * NUM_QUBITS)
+    disc_thr: list = field(default_factory=lambda: [0] * NUM_QUBITS)
+
+    def register_words(self):
+        """{offset in the calibration window: 64-bit value}."""
+        words = {}
+        for tone in range(NUM_TONES):
+            words[8 * tone] = (self.tone_freq[tone] & 0xFFFFFFFF) | (self.tone_amp[tone] & MASK16) << 32
+        for channel in range(FLUX_CHANNELS):
+            words[0x100 + 8 * channel] = (self.flux_scale[channel] & MASK16) | (self.flux_offset[channel] & MASK16) << 16
+        for qubit in range(NUM_QUBITS):
+            words[0x180 + 8 * qubit] = (
+                (self.disc_cos[qubit] & MASK16)
+                | (self.disc_sin[qubit] & MASK16) << 16
+                | (self.disc_thr[qubit] & 0xFFFFFFFF) << 32
+            )
+        return words
+
+
+@dataclass
+class Setup:
+    """Everything the host loads before RUN.
+
+    Envelopes are keyed by global tone (2,048 complex samples), flux
+    envelopes by channel (2,048 samples) and weights by readout tone
+    (1,024 complex weights); missing ones are zero.
+    """
+
+    program: list
+    opcode_table: list
+    calibration: Calibration = field(default_factory=Calibration)
+    tone_envelopes: dict = field(default_factory=dict)
+    flux_envelopes: dict = field(default_factory=dict)
+    weights: dict = field(default_factory=dict)
+    scratchpad: dict = field(default_factory=dict)
+    start_pc: int = 0
+    record_reserve: int = 0
+    version: int = 1
+
+
+@dataclass
+class Record:
+    time: int
+    version: int
+    tones: int
+    bits: int
+    late: int
+    gap: int
+    line: int
+    shot: int
+
+    def encode(self):
+        return (
+            (self.time & ((1 << 48) - 1))
+            | (self.version & MASK16) << 48
+            | (self.tones & 0xFF) << 64
+            | (self.bits & 0xFF) << 72
+            | self.late << 80
+            | self.gap << 81
+            | self.line << 82
+            | (self.shot & 0x7FFFFFFF) << 96
+            | 1 << 127
+        )
+
+    @classmethod
+    def decode(cls, value):
+        return cls(
+            time=value & ((1 << 48) - 1),
+            version=(value >> 48) & MASK16,
+            tones=(value >> 64) & 0xFF,
+            bits=(value >> 72) & 0xFF,
+            late=(value >> 80) & 1,
+            gap=(value >> 81) & 1,
+            line=(value >> 82) & 1,
+            shot=(value >> 96) & 0x7FFFFFFF,
+        )
+
+
+@dataclass
+class PulseStart:
+    """A pulse as it leaves the DAC port: lane, tone, first sample and envelope."""
+
+    lane: int
+    tone: int
+    time: int
+    start: int
+    length: int
+    flat: int
+    amp: int
+
+
+@dataclass
+class Expectation:
+    first_cycle: int
+    dac_xy: list
+    dac_ro: list
+    dac_flux: list
+    registers: list
+    records: list
+    late_count: list
+    unresolved_count: list
+    late_info: object
+    errors: set
+    sat_lines: int
+    halt_cause: int
+    halt_pc: int
+    scratchpad: list
+    shot_count: int
+    credits: int
+    pulses: list
+    windows: list
+    tight: list
+    uncertain: list
+    last_cycle: int
+
+    def dac_word(self, kind, index, cycle):
+        stream = {"xy": self.dac_xy, "ro": self.dac_ro, "flux": self.dac_flux}[kind][index]
+        offset = cycle - self.first_cycle
+        if not 0 <= offset < len(stream):
+            raise IndexError(f"cycle {cycle} outside the modelled run")
+        return stream[offset]
+
+
+class TopModel:
+    """Expected behaviour of the block for one run of a program.
+
+    The timebase reads ``4 * sync_cycle`` in the cycle SYNC cleared the phase
+    accumulators, and the model steps from that cycle, with the calibration
+    of ``setup`` active throughout. ``adc(cycle, line)`` returns the four
+    (I, Q) samples a feedline presents in a cycle. Cycles are timebase
+    cycles (``timebase >> 2``).
+
+    The run starts in the cycle whose timebase is ``cursor_start - 96``.
+    Issue timing is not part of the specification, so entries are written
+    to the queues at a lower bound of their real write cycle. The model marks
+    an event late only when it is late even then; ``tight`` lists events that
+    a slower issue could still make late.
+    """
+
+    def __init__(self, setup, adc=None, sync_cycle=0, observer=None):
+        self.setup = setup
+        self.adc = adc
+        self.observer = observer
+        self.sync_cycle = sync_cycle
+        calibration = setup.calibration
+        self.xy_lines = [
+            dsp.ToneLine(
+                4,
+                [_envelope(setup.tone_envelopes, 4 * line + tone) for tone in range(4)],
+                calibration.tone_freq[4 * line : 4 * line + 4],
+                calibration.tone_amp[4 * line : 4 * line + 4],
+            )
+            for line in range(XY_LINES)
+        ]
+        self.ro_lines = [
+            dsp.ToneLine(
+                8,
+                [_envelope(setup.tone_envelopes, 16 + 8 * line + tone) for tone in range(8)],
+                calibration.tone_freq[16 + 8 * line : 24 + 8 * line],
+                calibration.tone_amp[16 + 8 * line : 24 + 8 * line],
+            )
+            for line in range(RO_LINES)
+        ]
+        self.flux = [
+            dsp.FluxChannel(
+                setup.flux_envelopes.get(channel, [0] * dsp.ENV_SAMPLES),
+                calibration.flux_scale[channel],
+                calibration.flux_offset[channel],
+            )
+            for channel in range(FLUX_CHANNELS)
+        ]
+        self.feedlines = [
+            dsp.Feedline(
+                8,
+                [setup.weights.get(8 * line + tone, [(0, 0)] * dsp.WEIGHT_SAMPLES) for tone in range(8)],
+                calibration.disc_cos[8 * line : 8 * line + 8],
+                calibration.disc_sin[8 * line : 8 * line + 8],
+                calibration.disc_thr[8 * line : 8 * line + 8],
+            )
+            for line in range(RO_LINES)
+        ]
+        self.timeline = Timeline(strict_depth=False)
+        self.cycle = sync_cycle
+        self.registers = [0] * NUM_QUBITS
+        self.completed = [0] * NUM_QUBITS
+        self.records = []
+        self.errors = set()
+        self.sat_lines = 0
+        self.dac = {"xy": [[] for _ in range(XY_LINES)], "ro": [[] for _ in range(RO_LINES)], "flux": [[] for _ in range(FLUX_CHANNELS)]}
+        self.pulses = []
+        self.windows = []
+        self.window_queue = [deque() for _ in range(NUM_QUBITS)]
+        self.markers_presented = [0, 0]
+        self.tight = []
+        self.uncertain = []
+        self.idle_cycles = 0
+
+        scratchpad = [0] * 1024
+        for address, word in setup.scratchpad.items():
+            scratchpad[address] = word
+        self.core = Core(setup.program, scratchpad, self._fetch_result)
+        self.issue = None
+        self.pushed = 0
+        self.last_write = None
+        self.anchor = None
+
+    # Run
+
+    def run(self, cursor_start, end_cycle=None, tail=16, max_cycles=200_000):
+        """Run the program from RUN to the drained block and return the Expectation."""
+        run_cycle = (cursor_start - 4 * REBASE_LEAD) >> 2
+        if run_cycle < self.cycle:
+            raise ValueError("RUN before the SYNC the model starts from")
+        self.issue = Issue(self.setup.opcode_table, cursor=cursor_start, credits=RECORD_DEPTH, shot_hook=self._shot)
+        self.anchor = (run_cycle, 0)
+        self.step_to(run_cycle)
+        result = self.core.run(self.setup.start_pc)
+        self._push_entries(len(self.core.fifo))
+
+        limit = self.cycle + max_cycles
+        while end_cycle is None or self.cycle <= end_cycle:
+            if end_cycle is None and self.idle_cycles >= tail and self.timeline.idle():
+                break
+            if self.cycle > limit:
+                raise RuntimeError("the modelled block never drained")
+            self.step()
+
+        if result.halt_cause in (HALT_ILLEGAL, HALT_SPAD):
+            self.errors.add("ILLEGAL" if result.halt_cause == HALT_ILLEGAL else "SPAD")
+        self.errors.add("HALT")
+        for report in self.issue.reports:
+            self.errors.add(report.name)
+        for report in self.timeline.reports:
+            self.errors.add(report.name)
+        if self.timeline.depth_overflows:
+            self.uncertain.append(("queue full, issue stalls", self.timeline.depth_overflows[0]))
+        return Expectation(
+            first_cycle=self.sync_cycle,
+            dac_xy=self.dac["xy"],
+            dac_ro=self.dac["ro"],
+            dac_flux=self.dac["flux"],
+            registers=list(self.registers),
+            records=list(self.records),
+            late_count=list(self.timeline.late_count),
+            unresolved_count=list(self.timeline.unresolved_count),
+            late_info=self.timeline.late_info,
+            errors=set(self.errors),
+            sat_lines=self.sat_lines,
+            halt_cause=result.halt_cause,
+            halt_pc=result.halt_pc,
+            scratchpad=list(self.core.spad),
+            shot_count=min(len(feedline.markers) for feedline in self.feedlines),
+            credits=self.issue.credits,
+            pulses=list(self.pulses),
+            windows=list(self.windows),
+            tight=list(self.tight),
+            uncertain=list(self.uncertain),
+            last_cycle=self.cycle - 1,
+        )
+
+    def step_to(self, cycle):
+        while self.cycle < cycle:
+            self.step()
+
+    # Issue
+
+    def _fetch_result(self, qubit, position, max_cycles=1_000_000):
+        self._push_entries(position)
+        limit = self.cycle + max_cycles
+        while self.completed[qubit] & 0xFF != self.issue.issued[qubit]:
+            if self.cycle > limit:
+                raise RuntimeError(f"FMR of qubit {qubit} never completes")
+            self.step()
+        fetch = self.core.fifo[position - 1].slot if position else 0
+        self.anchor = (self.cycle, fetch + 1)
+        return self.registers[qubit]
+
+    def _push_entries(self, count):
+        while self.pushed < count:
+            entry = self.core.fifo[self.pushed]
+            self.pushed += 1
+            earliest = self.anchor[0] + max(entry.slot - self.anchor[1], 0) + ISSUE_MIN_LATENCY
+            earliest = max(earliest, self.cycle)
+            for step in self.issue.push(entry):
+                cycle = earliest if self.last_write is None else max(earliest, self.last_write + 1)
+                self.last_write = cycle
+                for event in step.events:
+                    self.timeline.write(cycle, event)
+                    release = max(cycle + 1, event.cycle - RELEASE_LEAD)
+                    if event.type != EV_MARKER and event.cycle - MIN_LEAD - TIGHT_MARGIN < release <= event.cycle - MIN_LEAD:
+                        self.tight.append((cycle, event))
+
+    def _shot(self, issue, boundary):
+        now = self.last_write if self.last_write is not None else self.cycle
+        floor = 4 * (now + 1) + 4 * REBASE_LEAD
+        if issue.cursor < floor:
+            self.uncertain.append(("rebase", boundary))
+            issue.cursor = floor
+        if issue.credits < self.setup.record_reserve:
+            self.uncertain.append(("record reserve", boundary))
+
+    # One cycle
+
+    def step(self):
+        cycle = self.cycle
+        inputs = self.timeline.step(cycle, self.registers)
+        busy = not inputs.empty()
+
+        for line in range(XY_LINES):
+            pulses, phases = self._tone_inputs(inputs, 4 * line, 4, line)
+            output = self.xy_lines[line].step(pulses, phases)
+            self._line_output(cycle, "xy", line, output)
+            busy = busy or output.playing
+        for line in range(RO_LINES):
+            pulses, phases = self._tone_inputs(inputs, 16 + 8 * line, 8, 4 + line)
+            output = self.ro_lines[line].step(pulses, phases)
+            self._line_output(cycle, "ro", line, output)
+            busy = busy or output.playing
+        for channel in range(FLUX_CHANNELS):
+            pulse = inputs.flux_pulse.get(channel)
+            event = None
+            if pulse is not None:
+                event = dsp.PulseEvent(pulse.pos, pulse.start, pulse.length, pulse.amp, pulse.flat)
+                self.pulses.append(PulseStart(LANE_FLUX0 + channel, 0, pulse.time, pulse.start, pulse.length, pulse.flat, pulse.amp))
+            samples, word, saturated, cut = self.flux[channel].step(event)
+            self.dac["flux"][channel].append(word)
+            if saturated:
+                self.sat_lines |= 1 << (6 + channel)
+                self.errors.add("SAT")
+            if cut:
+                self.errors.add("CUT")
+            busy = busy or self.flux[channel].playing is not None
+
+        if self.observer is not None:
+            self.observer(self, cycle, inputs)
+
+        for line in range(RO_LINES):
+            windows = {}
+            for qubit, window in inputs.windows.items():
+                if window.line != line:
+                    continue
+                windows[qubit - 8 * line] = dsp.WindowEvent(
+                    window.pos, window.len_m1, window.wstart, bool(window.late), bool(window.gap), bool(window.first), window.mask, bool(window.credit)
+                )
+                self.window_queue[qubit].append((window, self.markers_presented[line]))
+                if window.first:
+                    self.windows.append((cycle, window))
+            marker = line in inputs.markers
+            if marker:
+                self.markers_presented[line] += 1
+            adc = self.adc(cycle, line) if self.adc else [(0, 0)] * 4
+            results = self.feedlines[line].step(adc, self.ro_lines[line].acc, self.ro_lines[line].freq, 4 * cycle, windows, marker)
+            self._results(line, results)
+            busy = busy or self.feedlines[line].busy
+
+        self.idle_cycles = 0 if busy else self.idle_cycles + 1
+        self.cycle += 1
+
+    def _tone_inputs(self, inputs, base, count, lane):
+        pulses = {}
+        phases = {}
+        for tone in range(count):
+            pulse = inputs.tone_pulse.get(base + tone)
+            if pulse is not None:
+                pulses[tone] = dsp.PulseEvent(pulse.pos, pulse.start, pulse.length, pulse.amp, pulse.flat)
+                self.pulses.append(PulseStart(lane, tone, pulse.time, pulse.start, pulse.length, pulse.flat, pulse.amp))
+            if base + tone in inputs.tone_phase:
+                phases[tone] = list(inputs.tone_phase[base + tone])
+        return pulses, phases
+
+    def _line_output(self, cycle, kind, line, output):
+        self.dac[kind][line].append(output.word)
+        if output.sat:
+            self.sat_lines |= 1 << (line if kind == "xy" else 4 + line)
+            self.errors.add("SAT")
+        if output.cuts:
+            self.errors.add("CUT")
+
+    def _results(self, line, results):
+        by_tone = {result.tone: result for result in results}
+        for result in results:
+            qubit = 8 * line + result.tone
+            window, shot = self.window_queue[qubit].popleft()
+            result.event_time = window.time
+            result.shot = shot
+            self.completed[qubit] += 1
+            sequence = self.completed[qubit] & 0xFF
+            self.registers[qubit] = result.bit | int(result.late) << 1 | int(result.gap) << 2 | sequence << 8
+        for result in results:
+            if not result.first or not result.credit:
+                continue
+            tones = [tone for tone in range(8) if result.mask >> tone & 1]
+            bits = sum(by_tone[tone].bit << tone for tone in tones if tone in by_tone)
+            late = int(any(by_tone[tone].late for tone in tones if tone in by_tone))
+            gap = int(any(by_tone[tone].gap for tone in tones if tone in by_tone))
+            self.records.append(Record(result.event_time, self.setup.version, result.mask, bits, late, gap, line, result.shot))
+
+
+def _envelope(envelopes, tone):
+    return list(envelopes.get(tone, [(0, 0)] * dsp.ENV_SAMPLES))
+
+
+class DeviceLoop:
+    """Closes the loop in Python: XY pulses rotate qubits, readout drive makes ADC samples.
+
+    It watches the lane inputs of a TopModel (pulses start eight cycles after
+    they are presented), applies each XY pulse's drive area in the cycle it
+    starts, measures a qubit when its readout-drive pulse starts, and returns
+    that state's response on the feedline while the readout drive plays.
+    """
+
+    def __init__(self, device):
+        self.device = device
+        self.starts = {}
+        self.readout = {}
+        self.state = [0] * NUM_QUBITS
+
+    def attach(self, top):
+        top.observer = self
+        top.adc = lambda cycle, line: self.adc(top, cycle, line)
+        return top
+
+    def __call__(self, top, cycle, inputs):
+        for tone, pulse in inputs.tone_pulse.items():
+            self.starts.setdefault(cycle + dsp.LANE_LEAD, []).append((tone, pulse))
+        for tone, pulse in self.starts.pop(cycle, []):
+            if tone < 16:
+                line = top.xy_lines[tone // 4]
+                gain = dsp.tone_gain(line.amp[tone % 4], pulse.amp)
+                envelope = line.envelopes[tone % 4]
+                area = drive_area(envelope, pulse.start, pulse.length, pulse.flat, gain, line.frame[tone % 4])
+                self.device.drive(tone, area)
+            else:
+                qubit = tone - 16
+                self.state[qubit] = self.device.measure(qubit)
+                first = 4 * cycle + pulse.pos
+                self.readout[qubit] = (first, first + pulse.length + pulse.flat)
+
+    def adc(self, top, cycle, line):
+        ro = top.ro_lines[line]
+        phases = []
+        drive = []
+        states = []
+        for tone in range(8):
+            qubit = 8 * line + tone
+            first, end = self.readout.get(qubit, (0, 0))
+            phases.append([(ro.acc[tone] + k * ro.freq[tone]) & 0xFFFFFFFF for k in range(4)])
+            drive.append([1.0 if first <= 4 * cycle + k < end else 0.0 for k in range(4)])
+            states.append(self.state[qubit])
+        samples = self.device.feedline_adc(line, phases, drive, states)
+        return [(int(i), int(q)) for i, q in samples]

@@ -1,0 +1,148 @@
+from rqc_model.issue import EV_MARKER, EV_PHASE, EV_PULSE, EV_WINDOW, QueueEvent
+from rqc_model.timeline import ARM_DEPTH, Timeline
+
+
+def pulse(lane, time, tones=1, **fields):
+    return QueueEvent(lane=lane, time=time, type=EV_PULSE, tones=tones, length=16, amp=0x100, **fields)
+
+
+def run(writes, cycles, results=None, **options):
+    """writes: [(cycle, event)]; results(cycle) gives the 16 registers seen in a cycle."""
+    timeline = Timeline(**options)
+    presented = {}
+    pending = sorted(writes, key=lambda item: item[0])
+    for cycle in range(cycles):
+        while pending and pending[0][0] == cycle:
+            timeline.write(*pending.pop(0))
+        registers = results(cycle) if results else [0] * 16
+        inputs = timeline.step(cycle, registers)
+        if not inputs.empty():
+            presented[cycle] = inputs
+    return timeline, presented
+
+
+def test_event_reaches_its_lane_eight_cycles_ahead():
+    timeline, presented = run([(0, pulse(1, 4 * 100 + 3, tones=0b0100))], 120)
+    assert list(presented) == [92]
+    assert presented[92].tone_pulse[6].pos == 3
+    assert timeline.released[0][0] == 80
+    assert timeline.late_count == [0] * 24 and timeline.idle()
+
+
+def test_late_boundary_is_release_after_c_minus_12():
+    on_time, _ = run([(87, pulse(0, 400))], 120)
+    late, presented = run([(88, pulse(0, 400))], 120)
+    assert on_time.late_count[0] == 0
+    assert late.late_count[0] == 1 and late.late_info == (400, 0)
+    assert presented == {}
+
+
+def test_earlier_time_than_the_previous_event_is_late():
+    timeline, presented = run([(0, pulse(2, 800)), (0, pulse(2, 796, tones=2))], 250)
+    assert timeline.late_count[2] == 1
+    assert list(presented[192].tone_pulse) == [8]
+
+
+def test_arm_stage_holds_eight_events_of_one_cycle():
+    events = [(0, pulse(0, 4 * 100 + position // 2, tones=1 << (position % 4))) for position in range(ARM_DEPTH)]
+    timeline, _ = run(events, 120)
+    assert timeline.late_count[0] == 0
+    timeline, _ = run(events + [(0, pulse(0, 403, tones=8))], 120)
+    assert timeline.late_count[0] == 1
+    assert [item[0] for item in timeline.released][-1] == 91
+
+
+def test_phase_updates_merge_and_pulse_keeps_its_position():
+    events = [
+        (0, QueueEvent(lane=3, time=402, type=EV_PHASE, tones=0b1001, phase=0x4000)),
+        (0, QueueEvent(lane=3, time=402, type=EV_PHASE, tones=0b0001, phase=0xC001)),
+        (0, QueueEvent(lane=3, time=400, type=EV_PHASE, tones=0b0001, phase=0x0010)),
+        (0, pulse(3, 402, tones=1)),
+    ]
+    timeline, presented = run(events, 120)
+    inputs = presented[92]
+    assert timeline.late_count[3] == 1
+    assert inputs.tone_phase == {12: [0, 0, 0x0001, 0], 15: [0, 0, 0x4000, 0]}
+    assert inputs.tone_pulse[12].pos == 2
+
+
+def test_later_pulse_in_one_cycle_replaces_the_earlier():
+    events = [(0, pulse(4, 401, tones=0b11)), (0, pulse(4, 402, tones=0b10, start=77))]
+    timeline, presented = run(events, 120)
+    assert presented[92].tone_pulse[16].pos == 1
+    assert presented[92].tone_pulse[17].start == 77
+    assert [(report.name, report.lane, report.qubit) for report in timeline.reports] == [("REPLACED", 4, 1)]
+
+
+def registers_from(cycle_seen, value):
+    return lambda cycle: [value if cycle >= cycle_seen and qubit == 5 else 0 for qubit in range(16)]
+
+
+def conditional(seq=1, polarity=1):
+    return pulse(0, 400, cond_en=1, cond_pol=polarity, cond_qubit=5, cond_seq=seq)
+
+
+def test_condition_resolved_exactly_at_its_deadline_plays():
+    timeline, presented = run([(0, conditional())], 120, registers_from(90, 0x0101))
+    assert 0 in presented[92].tone_pulse
+    assert timeline.unresolved_count[0] == 0
+
+
+def test_condition_resolved_after_its_deadline_is_unresolved():
+    timeline, presented = run([(0, conditional())], 120, registers_from(91, 0x0101))
+    assert presented == {}
+    assert timeline.unresolved_count[0] == 1
+    assert timeline.reports[0].name == "UNRESOLVED" and timeline.reports[0].qubit == 5
+
+
+def test_condition_with_other_polarity_is_muted_quietly():
+    timeline, presented = run([(0, conditional(polarity=0))], 120, registers_from(0, 0x0101))
+    assert presented == {} and timeline.reports == []
+
+
+def test_own_qubit_condition_is_decided_per_tone():
+    event = pulse(1, 400, tones=0b0111, cond_en=1, cond_own=1, cond_pol=1, cond_seq=2)
+
+    def results(cycle):
+        registers = [0] * 16
+        registers[4] = 0x0201
+        registers[5] = 0x0200
+        registers[6] = 0x0101
+        return registers
+
+    timeline, presented = run([(0, event)], 120, results)
+    assert list(presented[92].tone_pulse) == [4]
+    assert timeline.unresolved_count[1] == 1
+
+
+def window(time, tones=1, length=31, **fields):
+    return QueueEvent(lane=22, time=time, type=EV_WINDOW, tones=tones, win_len=length, win_credit=1, **fields)
+
+
+def test_windows_gap_and_minimum_length():
+    events = [(0, window(1000, tones=0b11, length=3)), (0, window(1047, tones=0b10)), (0, window(1048, tones=0b01, win_wstart=9))]
+    timeline, presented = run(events, 300)
+    first = presented[(1000 >> 2) - 8].windows
+    assert {tone: (item.len_m1, item.first, item.mask, item.gap) for tone, item in first.items()} == {0: (31, 1, 3, 0), 1: (31, 0, 3, 0)}
+    second = presented[(1047 >> 2) - 8].windows
+    third = presented[(1048 >> 2) - 8].windows
+    assert list(second) == [1] and second[1].gap == 1
+    assert list(third) == [0] and third[0].gap == 0 and third[0].wstart == 9
+    assert [report.name for report in timeline.reports] == ["WINDOW_GAP"]
+
+
+def test_late_window_still_reaches_the_lane_flagged():
+    timeline, presented = run([(95, window(400)), (95, QueueEvent(lane=23, time=400, type=EV_MARKER))], 120)
+    assert timeline.late_count == [0] * 22 + [1, 0]
+    assert presented[99].windows[0].late == 1
+    assert presented[99].markers == {1}
+
+
+def test_queue_depth_is_checked():
+    events = [(0, pulse(0, 4000 + index)) for index in range(33)]
+    timeline = Timeline(strict_depth=False)
+    for item in events:
+        timeline.write(*item)
+    timeline.step(0, [0] * 16)
+    timeline.step(1, [0] * 16)
+    assert timeline.depth_overflows == [(0, 0, 33), (1, 0, 33)]
