@@ -150,15 +150,25 @@ table over 256 cycles, then increments the version and pulses
 Classical pipeline
 ------------------
 
+``rqc_classical #(PC_W, SPAD_ADDR_W)`` is the five-stage pipeline. All of its
+state is core-side, so it resets on either reset.
+
 .. list-table::
    :header-rows: 1
 
    * - Group
      - Signals
+   * - Resets
+     - ``rst_n``, ``core_rst_n``
    * - Control
-     - in ``run_pulse``, ``stop_pulse``, ``start_pc``; out ``core_state``,
-       ``halt_pc``, ``halt_cause``, ``halt_pulse`` (and ``err_set`` bits
-       HALT, ILLEGAL, SPAD)
+     - in ``run_pulse``, ``stop_pulse``, ``start_pc[13:0]``; out
+       ``core_state[1:0]``, ``halt_pc[13:0]``, ``halt_cause[3:0]``,
+       ``halt_pulse``, ``err_set[15:0]`` (bits HALT, ILLEGAL, SPAD)
+   * - Program fetch
+     - out ``prog_rd_en``, ``prog_rd_addr[13:0]``; in ``prog_rd_data[31:0]``
+   * - Scratchpad
+     - out ``spad_req``, ``spad_we``, ``spad_addr[9:0]``,
+       ``spad_wdata[31:0]``; in ``spad_rdata[31:0]``
    * - Issue FIFO
      - out ``m_qi_valid``, ``m_qi_kind[2:0]``, ``m_qi_data[31:0]``; in
        ``m_qi_ready``
@@ -168,31 +178,113 @@ Classical pipeline
 
 FIFO kinds: ADVANCE (data is the wait in samples, and starts a bundle), OP
 (the operation word), MASK (``[18:16]`` register, ``[15:0]`` value), SHOT,
-HALT.
+HALT. SHOT and HALT carry zero data.
+
+IF presents ``pc_reg`` to the program RAM and the word arrives in ID in the
+next cycle. While ID is stalled we drop ``prog_rd_en`` and rely on the RAM
+holding its read data, which is why ``prog_rd_en`` is the one output that is
+not a register. ID decodes, reads the registers (with the write-back value
+bypassed) and counts the operation words after a bundle header, so those are
+never decoded by their major opcode. EX forwards from MEM, then WB, and is the
+commit point: branches, jumps and LOOP redirect from there (the new PC is
+registered, so a taken one costs two cycles), loop counters are written there,
+and illegal words and bad scratchpad addresses halt there, so nothing after
+the halting instruction has any effect. MEM sends the scratchpad request, and
+a load's data is taken from ``spad_rdata`` in WB. A load followed at once by
+a use of its result holds ID for one cycle. The link value of JAL and JALR is
+``(PC + 1) mod 16384``.
+
+Quantum instructions leave EX into the ``m_qi_*`` output register, and EX
+holds while that register is full and not taken. FMR holds in EX until the
+output register is empty, ``issue_idle`` is high and the qubit's completed
+count ``result_reg[16q+15:16q+8]`` equals ``issued_count[8q+7:8q]``. Then
+``rd`` takes the whole 16-bit result register.
+
+STOP discards the instructions in IF, ID and EX (EX included, even one that
+is waiting) and lets MEM and WB finish. An entry already in the output
+register is still handed to issue. The "must be zero" fields of ALU, shift
+and LUI words make the word illegal.
 
 Quantum issue
 -------------
+
+``rqc_quantum_issue`` holds the issue FIFO, the mask registers, the cursor
+and the issued-measurement counts, and expands one operation step a cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Group
      - Signals
+   * - Resets
+     - ``rst_n``, ``core_rst_n``
    * - FIFO
-     - in ``s_qi_valid``, ``s_qi_kind``, ``s_qi_data``; out ``s_qi_ready``
+     - in ``s_qi_valid``, ``s_qi_kind[2:0]``, ``s_qi_data[31:0]``; out
+       ``s_qi_ready``
    * - Opcode read
-     - out ``op_rd_en``, ``op_rd_addr``; in ``op_rd_data``
+     - out ``op_rd_en``, ``op_rd_addr[7:0]``; in ``op_rd_data[255:0]``
    * - Queues
      - out ``m_q_valid[23:0]``, ``m_q_entry[24*128-1:0]``; in
        ``m_q_ready[23:0]``. Valid is raised only on queues that are all ready
        in that cycle, and every valid entry is taken
    * - Control
-     - in ``run_pulse``, ``timebase``, ``copy_busy``, ``commit_pending``,
-       ``credits_free[5:0]``, ``record_reserve``; out ``issue_idle``,
-       ``issue_at_shot``, ``issued_count``, ``cursor_start``,
-       ``credit_take[1:0]`` (one bit per feedline window written this cycle)
+     - in ``run_pulse``, ``timebase[47:0]``, ``copy_busy``,
+       ``commit_pending``, ``credits_free[5:0]``, ``record_reserve[5:0]``;
+       out ``issue_idle``, ``issue_at_shot``, ``issued_count[16*8-1:0]``,
+       ``cursor_start[47:0]``, ``credit_take[1:0]`` (one bit per feedline
+       window written this cycle)
    * - Events
-     - ``err_set`` bits DUP_QUBIT and RECORD_DROP, ``err_info``
+     - ``err_set[15:0]`` (bits DUP_QUBIT and RECORD_DROP),
+       ``err_info_pulse`` with ``err_info[12:0]`` (DUP_QUBIT only: the lowest
+       shared qubit, lane field zero)
+
+Entries wait in a 16-entry FIFO built on ``rqc_ram_1r1w``, with the oldest
+read ahead into the RAM's output register. An entry pushed in cycle ``t`` is
+at the head in ``t + 2``. Dispatch takes one entry a cycle: ADVANCE adds to
+the cursor and starts a new bundle for the duplicate check, MASK writes a
+mask register, HALT is dropped, and an operation resolves its mask, is
+dropped whole if it shares a qubit with an earlier operation of its bundle,
+and otherwise reads the opcode table. The table's data is used in the next
+cycle, or copied into a hold register if expansion is still busy, because
+the table does not hold its read data.
+
+Expansion walks an operation's steps (phase updates, then pulses and
+windows, with own-qubit conditionals split as the interface specification
+says) and registers each step into an output stage that drives
+``m_q_entry``. ``m_q_valid`` and ``credit_take`` are the output stage's
+lanes gated by "every one of them is ready" and so are not registers, and
+``op_rd_en`` is dispatch's decision in the same cycle. ``issue_idle`` is the
+AND of registered flags (FIFO empty, no operation looked up or being
+expanded, no shot boundary in progress), so it falls in the cycle after a
+push.
+
+Windows are never conditional and are written whole, in the first pulse
+step of their operation, because a muted window would leave a counted
+measurement that never completes. Their length field is ``ACQ_LEN`` raised
+to at least 31. Issued counts step when an operation enters expansion, so
+its own conditions see the counts from before its measurement. A window's
+credit bit is decided in its write cycle from ``credits_free`` (feedline 0
+first), so the results unit must count this cycle's ``credit_take`` in the
+next cycle's ``credits_free``.
+
+At QSHOT the markers go out like a step, dispatch stops until they are
+written, and issue then raises ``issue_at_shot`` until ``credits_free`` is
+at least ``record_reserve``, ``commit_pending`` is low and ``copy_busy`` is
+low. In the cycle it leaves, the cursor becomes at least the timebase plus
+96. ``issue_at_shot`` is the state register itself, so a commit that sees it
+high can rely on issue still being there. Nothing is looked up or written
+while ``copy_busy`` is high. The copy must start only while ``issue_at_shot``
+or ``issue_idle`` is high, or an operation already looked up would play
+under the new version.
+
+``run_pulse`` must be high only in the cycle a RUN takes effect (core not
+RUNNING, no STOP or CORE_RESET in the same write), because issue loads the
+cursor with ``timebase + 96`` on every pulse.
+
+A layer of one mask write and a bundle of four single-step operations takes
+six cycles at dispatch and four at expansion, so layers are sustained every
+six cycles from fetch to queue write. The first queue write follows the
+first fetch of a program by 10 cycles.
 
 Timeline
 --------
@@ -206,6 +298,8 @@ to the lanes in cycle ``C - 8`` from registers on ``clk``.
 
    * - Group
      - Signals
+   * - Resets
+     - ``rst_n``, ``core_rst_n``
    * - Queues
      - in ``s_q_valid``, ``s_q_entry``; out ``s_q_ready``
    * - Time
@@ -233,15 +327,100 @@ to the lanes in cycle ``C - 8`` from registers on ``clk``.
        ``win_mask[16*8]`` (the event's tone mask), ``win_credit[16]``; per
        feedline ``marker_valid[2]``
    * - Power and status
-     - out ``lane_wake[24]`` (an event reaches the lane next cycle or this),
-       ``lane_start[24]``, ``timeline_empty``, ``late_info``, counters on the
-       register bus
+     - out ``lane_wake[24]``, ``lane_start[24]``, ``timeline_empty``,
+       ``late_info[52:0]``; in ``late_clear``
+   * - Register bus
+     - in ``rb_tl_req``, ``rb_addr``; out ``rb_tl_ack``, ``rb_tl_rdata``
    * - Events
      - ``err_set`` bits LATE, UNRESOLVED, REPLACED, WINDOW_GAP, SYNC_DONE,
-       SYNC_IGNORED, ``err_info``
+       SYNC_IGNORED, ``err_info_pulse`` with ``err_info``
 
 An event in the lane inputs in cycle ``E`` has cycle ``C = (timebase >> 2) +
-8`` where ``timebase`` is the value in cycle ``E``.
+8`` where ``timebase`` is the value in cycle ``E``. Data fields of the lane
+inputs are valid only with their valid bit. ``tone_phase_inc`` is zero where
+no update falls.
+
+Queue and release
+~~~~~~~~~~~~~~~~~
+
+A queue is a 32-entry RAM followed by a fetch register and a head register,
+so the head can be released every cycle. ``s_q_ready`` is low when 32 entries
+are held (written and not yet released), and it is low in the first cycle
+after a core reset. The head is released when its cycle is at most
+``now + 20`` and its arm stage holds fewer than eight entries at the start of
+the cycle. Entries that leave the arm stage in the same cycle do not make
+room for it.
+
+At release the queue judges lateness. An event is late when it is released
+after ``C - 12`` or when its time is earlier than the time of the event
+released just before it on the same queue, whatever that event was (late
+events and markers included). Shot markers are never late. A late pulse or
+phase update is counted at release, holds its arm slot until it leaves like
+any other event and then plays nothing. Events
+of a kind the lane does not play are dropped at release without a count:
+windows and markers on tone and flux queues, phase updates on flux queues,
+and pulses and phase updates on acquisition queues.
+
+Arm stage and decision
+~~~~~~~~~~~~~~~~~~~~~~
+
+An arm slot counts down to its event's entry cycle ``C - 10``. An event
+released at ``C - 11`` or earlier leaves exactly at ``C - 10``. A late window
+released at ``C - 10`` or later has missed that cycle and leaves in the cycle
+after its release, so it runs from the cycle in which it reaches the lane and
+its result carries that time.
+
+In the entry cycle each condition is decided against ``result_reg`` as the
+interface specification says. A condition on each tone's own qubit is decided
+per tone (XY line ``l`` tone ``t`` uses qubit ``4l+t``, readout-drive line
+``l`` tone ``t`` qubit ``8l+t``, flux channel ``c`` qubit ``c``). An event
+with at least one unresolved tone in its mask counts once in the lane's
+unresolved count. Windows and markers ignore their condition fields, because
+every issued measurement must complete.
+
+The leaving events are registered in queue order. In the next cycle, for
+every tone, the increments of the passing phase updates are summed per sample
+position, and the last passing pulse in queue order is kept.
+
+Windows and markers
+~~~~~~~~~~~~~~~~~~~
+
+A feedline shows at most one window per readout tone and one marker per
+cycle. A due window whose tone is taken by an older due window in the same
+cycle waits in its slot and leaves one cycle later, where the gap rule mutes
+it. A marker leaves in the first cycle, at or after its entry cycle, in which
+every older event of its queue has left or leaves with it. Windows presented
+in the same cycle as a marker belong to the shot that the marker closes.
+
+Each readout tone remembers the first sample at which its next window may
+start: a window of ``N`` samples starting at sample ``S`` sets it to
+``S + N + 16``. Every window that reaches the lane sets it, muted or not,
+because a muted window still runs to its end. A window starting before that
+sample is presented with ``win_gap`` set and raises WINDOW_GAP.
+
+Status
+~~~~~~
+
+``lane_wake[n]`` is a register that is high in every cycle in which the lane
+inputs of lane ``n`` carry a pulse, phase update, window or marker.
+``lane_start[n]`` is high in the cycles in which they carry a pulse or a
+window, once per cycle however many tones start. ``timeline_empty`` is high
+when every queue, arm slot and merge register is empty, and it rises one
+cycle after the last lane inputs were presented.
+
+``late_info`` holds ``{lane, time}`` of the first late event after the last
+``late_clear`` pulse or ``rst_n``. The host port pulses ``late_clear`` when
+software writes one to ERR.LATE. A late event in the same cycle is captured.
+When several lanes have late events in one cycle, the lowest lane wins.
+
+``err_info`` reports the lowest lane with an event in the cycle, and in that
+lane an unresolved event before a replaced pulse before a gap. Its qubit is
+the named condition qubit or the first unresolved own qubit, the qubit of the
+lowest replaced tone, or the qubit of the lowest gap-muted readout tone.
+
+``LANE_CNT`` reads at ``0x100 + 8n``. The counters and ``late_info`` are reset
+by ``rst_n`` alone. The register bus acknowledges one cycle after the request
+and ignores writes.
 
 Tone synthesis
 --------------
@@ -283,12 +462,33 @@ the lane memory bus, and out ``dac_flux_data``, ``busy[16]``, ``cut`` and
 Readout
 -------
 
-``rqc_readout`` holds both feedlines, each on its own lane clock. It takes
-``adc_data``, the readout-drive accumulators and frequencies, the timeline's
-acquisition signals, ``disc_cos``, ``disc_sin``, ``disc_thr``, ``timebase``
-and the lane memory bus. A window presented in cycle ``E`` starts in ADC cycle
-``E + 8``. Its per-tone result comes out in cycle ``W + 9``, where ``W`` is
-the ADC cycle of its last sample:
+``rqc_readout`` holds both feedlines (``rqc_feedline``), each on its own lane
+clock ``lane_clk[22 + l]``. A feedline has eight tones (``rqc_acq_tone``), and
+each tone has its own 256 x 128 weight RAM, four sample datapaths
+(``rqc_acq_sample``: phase, sine and cosine, kernel and ADC product) and a
+discriminator. A window presented in cycle ``E`` starts in ADC cycle
+``S = E + 8``. Its result comes out in cycle ``W + 9`` exactly, where ``W`` is
+the ADC cycle of its last sample, so the result register is seen from
+``W + 10``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+   * - Clocks
+     - ``lane_clk[2]``, ``core_rst_n`` (the unit keeps nothing through a core
+       reset except its weight RAMs)
+   * - Inputs
+     - ``timebase``, ``adc_data[2*96]``, ``ro_acc[16*32]`` and
+       ``ro_freq[16*32]`` (accumulator and active frequency of readout-drive
+       tone ``16 + q`` at bits ``[32q+31:32q]``), the timeline's ``win_*`` and
+       ``marker_valid[2]``, ``disc_cos``, ``disc_sin``, ``disc_thr``
+   * - Memory
+     - lane memory bus (weights of readout tone ``q`` at ``lmem_sel = 80 + q``);
+       out ``lmem_rdata``
+   * - Out
+     - the result signals below and ``busy[2]``
 
 .. list-table::
    :header-rows: 1
@@ -308,23 +508,144 @@ the ADC cycle of its last sample:
    * - ``busy[2]``
      - A window active or data in the pipeline
 
+A running window goes through the tone pipeline on this schedule, where ``c``
+is an ADC cycle of the window and ``j = c - S``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``S - 3 + j``
+     - Read weight word ``((m0 - p0) >> 2) + j`` (``p0`` the start position),
+       up to ``W - 2``. Words past 255 repeat weight 1,023
+   * - ``c - 4``
+     - Phase ``acc + (16 + k) f`` for sample ``k``, which is the phase of
+       cycle ``c`` because the accumulator advances by ``4 f`` a cycle
+   * - ``c - 3`` to ``c - 1``
+     - Sine and cosine
+   * - ``c``
+     - Kernel, zero for samples outside the window
+   * - ``c + 1``, ``c + 2``, ``c + 3``
+     - ADC products, sum and shift, integration
+   * - ``W + 6``, ``W + 7``, ``W + 8``
+     - Discriminator operands, split rotation products, join and compare into
+       the result registers
+
+The lookahead needs the frequency to stay put from ``E`` to ``W``, which holds
+because a commit and a SYNC both wait for the block to drain.
+
+The single weight bank relies on the window gap rule. A running window must
+start at least 16 samples after the last sample of the previous running window
+on its tone, which the timeline ensures by muting closer windows, and a bound
+assertion checks it. Muted windows (late or gap) read no weights. They wait in
+two slots per tone (``MUTED_DEPTH``) and report at their own ``W + 9`` with
+``I = Q = 0`` and bit 0. A muted result that meets another result of its tone
+in the same cycle waits for the next free cycle, and an assertion flags a
+muted window that finds both slots of its tone in use.
+
+Each feedline keeps the latest report cycle of all windows presented so far.
+A marker presented in cycle ``E`` leaves one cycle after the report cycle of
+every window presented in ``E`` or earlier, and after any waiting muted
+result. Markers that leave together share one of four pending groups
+(``MARKER_DEPTH``). When all four are in use a new marker joins the youngest
+group, which only makes it later.
+
+``busy`` is registered: it is high in every cycle that follows a cycle with a
+window, marker, muted slot, pipeline stage or result register in use, or with
+a window or marker presented. The weight RAM chip select is asserted only for
+weight reads of a running window and for host accesses. Host read data is
+registered per feedline in the second cycle after the request, and
+``lmem_rdata`` is the OR of the two feedline registers.
+
 Results
 -------
 
 ``rqc_results`` takes the readout outputs and ``version``, ``credit_take``
 from issue, and the register bus. It drives ``result_reg[16*16-1:0]`` (the
 result registers, written at the end of the cycle with ``res_valid``),
-``credits_free``, ``results_busy`` and the record FIFO. A record is built in
-the cycle a tone with ``res_first`` reports: its bits are the ``res_bit`` of
-every tone of ``res_mask`` in that cycle. Records from one cycle enter the FIFO
-in ascending tone order.
+``credits_free``, ``results_busy`` and the record FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+   * - Clocks
+     - ``clk``, ``rst_n``, ``core_rst_n``
+   * - Readout
+     - every ``res_*`` output of the readout except ``res_i`` and ``res_q``,
+       which wait for the I and Q sums
+   * - Calibration and issue
+     - in ``version[15:0]``, ``credit_take[1:0]``; out ``credits_free[5:0]``
+   * - Register bus
+     - ``rb_res_req``, ``rb_we``, ``rb_addr``; out ``rb_res_ack``,
+       ``rb_res_rdata`` (every results register is read only until the
+       histogram configuration is built, so the write data is not taken)
+   * - Status
+     - out ``result_reg[16*16]``, ``results_busy``
+
+A record is built in the cycle a tone with ``res_first`` and ``res_credit``
+reports. Its bits are the ``res_bit`` of every tone of ``res_mask`` that
+reports in that cycle, and its late and gap flags are the OR of theirs. The
+shot index is the number of markers the feedline has passed before that
+cycle. Records of one cycle are staged in ascending tone order, up to sixteen
+at once, and drain into the FIFO one a cycle. The staging holds 32 records,
+because every staged record holds a credit and there are only 32. The version
+is added as a record enters the FIFO, which is the version of its window since
+a commit waits for ``results_busy`` to drop. ``results_busy`` is high while a
+record is staged.
+
+``credits_free`` is 32 less the records held, the records staged and the
+windows issued with a credit that have not reported yet. A pop returns one
+credit. During a core reset, staged records and windows in flight are dropped
+and ``credits_free`` becomes the FIFO's free entries. The FIFO and
+``SHOT_COUNT`` are kept.
+
+A shot closes when both feedlines have passed its marker, so ``SHOT_COUNT`` is
+the smaller of the two feedline marker counts. A core reset sets both counts
+to ``SHOT_COUNT``, which drops a marker that only one feedline had passed.
+
+The register bus is answered two cycles after the request, with the values
+of the cycle after it. ``RECORD_LO`` and ``RECORD_HI`` return zero when the
+FIFO was empty in the request cycle, and only a read of ``RECORD_HI`` from a
+non-empty FIFO pops. Writes are acknowledged and ignored. The histogram window
+and the statistics offsets read zero.
 
 Power manager
 -------------
 
 ``rqc_power`` holds the 24 ``rqc_clock_gate`` instances. Lane ``n`` is enabled
-when ``lane_wake[n]``, ``lane_busy[n]``, a lane memory request for it (and two
-cycles after), either reset, ``copy_busy`` (flux lanes), ``gate_force`` or
-``test_mode`` is high. It counts enabled cycles and ``lane_start`` per lane and
-serves them on the register bus. It also drives ``lane_en[24]`` to the lanes
-for chip-select and operand gating.
+when ``lane_wake[n]``, ``lane_busy[n]``, a lane memory request for it (in the
+request cycle and the two after it), either reset, ``copy_busy`` (flux lanes),
+``gate_force`` or ``test_mode`` is high. The enable is an OR of registered
+inputs, so a request opens the gate in its own cycle. ``lane_en[24]`` is that
+enable without ``test_mode``, and goes to the lanes for chip-select and
+operand gating.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+   * - Resets and modes
+     - in ``rst_n``, ``core_rst_n``, ``test_mode``, ``gate_force``,
+       ``copy_busy``
+   * - Lanes
+     - in ``lane_wake[24]``, ``lane_busy[24]``, ``lane_start[24]``; out
+       ``lane_clk[24]``, ``lane_en[24]`` (combinational)
+   * - Lane memory bus
+     - in ``lmem_req``, ``lmem_sel``
+   * - Register bus
+     - in ``rb_pwr_req``, ``rb_addr``; out ``rb_pwr_ack``, ``rb_pwr_rdata``
+
+A lane memory select goes to a lane as follows: tone envelope selects 0 to 31
+to XY lane ``sel / 8``, 32 to 63 to readout-drive lane ``4 + (sel - 32) / 16``,
+flux selects 64 to 79 to lane ``6 + sel - 64`` and weight selects 80 to 95 to
+acquisition lane ``22 + (sel - 80) / 8``.
+
+``ACTIVITY[n]`` reads at ``0x200 + 8n``. Its low word counts the cycles in
+which lane ``n``'s gate passes the clock (``lane_en[n]`` or ``test_mode``),
+and its high word the cycles with ``lane_start[n]``. Both are reset by
+``rst_n`` alone. The register bus acknowledges one cycle after the request and
+ignores writes.

@@ -33,7 +33,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_sincos.v" -match "*'cosine_product'[
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_phase_acc.v" -match "*'freq'[31:30]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'new_gain_product'[15:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'product_*'[32,11:0]*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_mix.v" -match "*'line_*'[20:0]*"
 
 // Tone player: envelope offsets are taken modulo 2,048 samples
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'after'[13:12]*"
@@ -60,10 +59,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_window_merge.v" -match "*payload*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_acq_sample.v" -match "*'kernel_*_sum'[16:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_discriminator.v" -match "*'rotated_full'[14:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_feedline.v" -match "*'timebase'[1:0]*"
-
-// Results: I and Q sums, histogram configuration and snapshots are not built
-// yet, so the I and Q ports and the register-bus write data are unread
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'res_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'res_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wdata'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wstrb'*"
