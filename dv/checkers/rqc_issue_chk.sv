@@ -1,0 +1,108 @@
+// Assertions on quantum issue
+`include "rqc_defs.vh"
+
+module rqc_issue_chk (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      core_rst_n,
+    input wire                      s_qi_valid,
+    input wire [               2:0] s_qi_kind,
+    input wire [              31:0] s_qi_data,
+    input wire                      s_qi_ready,
+    input wire [`RQC_NUM_LANES-1:0] m_q_valid,
+    input wire [`RQC_NUM_LANES-1:0] m_q_ready,
+    input wire [`RQC_NUM_LANES-1:0] step_lanes,
+    input wire                      op_rd_en,
+    input wire                      run_pulse,
+    input wire                      copy_busy,
+    input wire                      issue_at_shot,
+    input wire                      issue_idle,
+    input wire [               1:0] credit_take,
+    input wire [   `RQC_TIME_W-1:0] cursor,
+    input wire [               5:0] fifo_stored,
+    input wire                      fifo_head_valid,
+    input wire                      lookup_busy,
+    input wire [    `RQC_ERR_W-1:0] err_set
+);
+
+  wire in_reset = !rst_n || !core_rst_n;
+  localparam [`RQC_ERR_W-1:0] ISSUE_ERRORS = (1 << `RQC_ERR_DUP_QUBIT) |
+      (1 << `RQC_ERR_RECORD_DROP);
+
+  // Issue FIFO handshake
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_qi_valid && !s_qi_ready |=> s_qi_valid && $stable(
+      s_qi_kind
+  ) && $stable(
+      s_qi_data
+  ))
+  else $error("issue FIFO producer changed an entry before it was taken");
+
+  assert property (@(posedge clk) disable iff (in_reset)
+      fifo_stored + fifo_head_valid <= `RQC_ISSUE_FIFO_DEPTH)
+  else $error("issue FIFO holds more than its depth");
+
+  assert property (@(posedge clk) disable iff (in_reset)
+      !s_qi_ready |-> fifo_stored + fifo_head_valid == `RQC_ISSUE_FIFO_DEPTH)
+  else $error("issue FIFO refuses an entry while it has room");
+
+  // Queue writes: only to ready queues, and a step goes out whole
+  assert property (@(posedge clk) disable iff (in_reset) (m_q_valid & ~m_q_ready) == 0)
+  else $error("write to a queue that is not ready");
+
+  assert property (@(posedge clk) disable iff (in_reset) m_q_valid != 0 |-> m_q_valid == step_lanes)
+  else $error("a step was written in part");
+
+  // Cursor never moves back except when RUN loads it
+  assert property (@(posedge clk) disable iff (in_reset) !run_pulse |=> cursor >= $past(cursor))
+  else $error("cursor decreased");
+
+  // Nothing is looked up or written while the commit copy runs
+  assert property (@(posedge clk) disable iff (in_reset) copy_busy |-> m_q_valid == 0 && !op_rd_en)
+  else $error("expansion while the commit copy runs");
+
+  // A copy may only start with no operation looked up and not yet written
+  assert property (@(posedge clk) disable iff (in_reset) $rose(copy_busy) |-> !lookup_busy)
+  else $error("commit copy started under a looked-up operation");
+
+  assert property (@(posedge clk) disable iff (in_reset)
+      issue_at_shot |-> m_q_valid == 0 && !op_rd_en && !issue_idle)
+  else $error("expansion while stalled at a shot boundary");
+
+  // Credits go with window writes
+  assert property (@(posedge clk) disable iff (in_reset)
+      credit_take[0] |-> m_q_valid[`RQC_LANE_ACQ0])
+  else $error("credit taken without a feedline 0 window");
+
+  assert property (@(posedge clk) disable iff (in_reset)
+      credit_take[1] |-> m_q_valid[`RQC_LANE_ACQ0+1])
+  else $error("credit taken without a feedline 1 window");
+
+  assert property (@(posedge clk) disable iff (in_reset) (err_set & ~ISSUE_ERRORS) == 0)
+  else $error("quantum issue raised a foreign error bit");
+
+endmodule
+
+bind rqc_quantum_issue rqc_issue_chk u_issue_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .core_rst_n     (core_rst_n),
+    .s_qi_valid     (s_qi_valid),
+    .s_qi_kind      (s_qi_kind),
+    .s_qi_data      (s_qi_data),
+    .s_qi_ready     (s_qi_ready),
+    .m_q_valid      (m_q_valid),
+    .m_q_ready      (m_q_ready),
+    .step_lanes     (u_expand.s3_lanes_reg),
+    .op_rd_en       (op_rd_en),
+    .run_pulse      (run_pulse),
+    .copy_busy      (copy_busy),
+    .issue_at_shot  (issue_at_shot),
+    .issue_idle     (issue_idle),
+    .credit_take    (credit_take),
+    .cursor         (cursor_reg),
+    .fifo_stored    ({1'b0, u_fifo.stored_reg}),
+    .fifo_head_valid(u_fifo.head_valid_reg),
+    .lookup_busy    (s1_valid_reg || u_expand.busy),
+    .err_set        (err_set)
+);

@@ -1,0 +1,279 @@
+"""Testbench environment of quantum issue.
+
+The testbench feeds issue-FIFO entries with random gaps, plays the opcode
+table (read data only in the cycle after a read, other cycles carry noise),
+the 24 queues with random backpressure, the timebase, record credits and the
+commit handshake. Inputs change on the falling edge and outputs are read just
+before the rising edge.
+"""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from rqc_model.asm import OpEntry
+from rqc_model.isa import FifoEntry
+from rqc_model.issue import NUM_LANES, Issue, QueueEvent
+
+CLOCK_PS = 2780
+REBASE_SAMPLES = 96
+ACQ_LANES = (22, 23)
+QUEUE_DEPTH = 32
+
+
+class IssueEnv:
+    def __init__(self, dut, table, seed=1, valid_prob=0.8, ready_prob=0.9, credits=32, reserve=0,
+                 timebase=0x1000):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.table = [entry.encode() if isinstance(entry, OpEntry) else int(entry) for entry in table]
+        self.valid_prob = valid_prob
+        self.ready_prob = ready_prob
+        self.drain_prob = None
+        self.stall_lanes = {}
+        self.occupancy = [0] * NUM_LANES
+        self.max_occupancy = 0
+        self.credits = credits
+        self.initial_credits = credits
+        self.reserve = reserve
+        self.timebase = timebase
+        self.cycle = 0
+        self.to_send = []
+        self.sent = 0
+        self._valid = 0
+        self._op_data = 0
+        self._op_fresh = False
+        self._run = 0
+        self._run_seen = False
+        self.copy_busy = 0
+        self.commit_pending = 0
+        self.writes = []
+        self.reads = 0
+        self.credit_takes = 0
+        self.dup_reports = []
+        self.record_drops = 0
+        self.dropped_windows = 0
+        self.rebase_times = []
+        self.shot_returns = []
+        self.at_shot = 0
+        self.shot_policy = None
+        self.cursor_start = None
+        self.run_timebase = None
+        self.busy_violations = []
+        self.cycle_hook = None
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.core_rst_n.value = 0
+        dut.s_qi_valid.value = 0
+        dut.s_qi_kind.value = 0
+        dut.s_qi_data.value = 0
+        dut.op_rd_data.value = 0
+        dut.m_q_ready.value = (1 << NUM_LANES) - 1
+        dut.run_pulse.value = 0
+        dut.timebase.value = self.timebase
+        dut.copy_busy.value = 0
+        dut.commit_pending.value = 0
+        dut.credits_free.value = self.credits
+        dut.record_reserve.value = self.reserve
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        dut.core_rst_n.value = 1
+        cocotb.start_soon(self._cycle_loop())
+        await FallingEdge(dut.clk)
+
+    def run(self):
+        """RUN in the next cycle; the cursor takes that cycle's timebase plus 96."""
+        self._run = 1
+
+    def send(self, entries):
+        for entry in entries:
+            if isinstance(entry, FifoEntry):
+                self.to_send.append((entry.kind, entry.data))
+            else:
+                self.to_send.append(tuple(entry))
+
+    async def _cycle_loop(self):
+        dut = self.dut
+        rng = self.rng
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.timebase = (self.timebase + 4) & ((1 << 48) - 1)
+            dut.timebase.value = self.timebase
+            dut.run_pulse.value = self._run
+            if self._run:
+                self.run_timebase = self.timebase
+            self._run = 0
+
+            # Producer: hold an offered entry until it is taken
+            if not self._valid and self.sent < len(self.to_send) and rng.random() < self.valid_prob:
+                self._valid = 1
+            if self._valid:
+                kind, data = self.to_send[self.sent]
+                dut.s_qi_kind.value = kind
+                dut.s_qi_data.value = data
+            dut.s_qi_valid.value = self._valid
+
+            # Opcode table: data only in the cycle after a read
+            dut.op_rd_data.value = self._op_data if self._op_fresh else rng.getrandbits(256)
+
+            # Queues of 32 entries that the lanes drain at random; a stalled
+            # lane drains nothing for a while, so its queue fills up
+            ready = 0
+            for lane in range(NUM_LANES):
+                probability = self.ready_prob if self.drain_prob is None else self.drain_prob[lane]
+                if self.stall_lanes.get(lane, 0) > 0:
+                    self.stall_lanes[lane] -= 1
+                    probability = 0.0
+                if self.occupancy[lane] and rng.random() < probability:
+                    self.occupancy[lane] -= 1
+                if self.occupancy[lane] < QUEUE_DEPTH:
+                    ready |= 1 << lane
+            dut.m_q_ready.value = ready
+            dut.credits_free.value = self.credits
+            dut.record_reserve.value = self.reserve
+            dut.copy_busy.value = self.copy_busy
+            dut.commit_pending.value = self.commit_pending
+            if self.cycle_hook is not None:
+                self.cycle_hook(self)
+
+            await ReadOnly()
+            self._sample(ready)
+
+    def _sample(self, ready):
+        dut = self.dut
+        if self._valid and int(dut.s_qi_ready.value):
+            self.sent += 1
+            self._valid = 0
+        self._op_fresh = bool(int(dut.op_rd_en.value))
+        if self._op_fresh:
+            self._op_data = self.table[int(dut.op_rd_addr.value)]
+            self.reads += 1
+        valid = int(dut.m_q_valid.value)
+        if valid:
+            if valid & ~ready:
+                raise AssertionError(f"cycle {self.cycle}: write to a queue that is not ready")
+            entries = int(dut.m_q_entry.value)
+            step = {}
+            for lane in range(NUM_LANES):
+                if valid >> lane & 1:
+                    step[lane] = (entries >> (128 * lane)) & ((1 << 128) - 1)
+            self.writes.append((self.cycle, step))
+            for lane in step:
+                self.occupancy[lane] += 1
+                self.max_occupancy = max(self.max_occupancy, self.occupancy[lane])
+                if lane in ACQ_LANES and (step[lane] >> 78) & 3 == 2 and not (step[lane] >> 22) & 1:
+                    self.dropped_windows += 1
+            if self.copy_busy:
+                self.busy_violations.append(self.cycle)
+        if self.copy_busy and int(dut.op_rd_en.value):
+            self.busy_violations.append(self.cycle)
+        take = int(dut.credit_take.value)
+        taken = (take & 1) + (take >> 1)
+        self.credit_takes += taken
+        self.credits -= taken
+        if self.credits < 0:
+            raise AssertionError(f"cycle {self.cycle}: more credits taken than were free")
+        errors = int(dut.err_set.value)
+        if errors >> 5 & 1:
+            self.dup_reports.append(int(dut.err_info.value) & 0xF)
+        if errors >> 8 & 1:
+            self.record_drops += 1
+        at_shot = int(dut.issue_at_shot.value)
+        if self.at_shot and not at_shot:
+            # The cycle before this one released the boundary
+            self.rebase_times.append(self.last_timebase)
+        self.at_shot = at_shot
+        self.last_timebase = self.timebase
+        if at_shot and self.shot_policy is not None:
+            self.shot_policy(self)
+        if self.cursor_start is None and self.run_timebase is not None and self._run_seen:
+            self.cursor_start = int(dut.cursor_start.value)
+        self._run_seen = self.run_timebase is not None
+
+    def restart(self, credits=32):
+        """Forget what was sent and written, for a second run after a core reset."""
+        self.to_send = []
+        self.sent = 0
+        self._valid = 0
+        self.writes = []
+        self.dup_reports = []
+        self.record_drops = 0
+        self.dropped_windows = 0
+        self.credit_takes = 0
+        self.rebase_times = []
+        self.shot_returns = []
+        self.credits = credits
+        self.initial_credits = credits
+        self.occupancy = [0] * NUM_LANES
+        self.run_timebase = None
+        self.cursor_start = None
+        self._run_seen = False
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    async def drain(self, limit=20000):
+        """Wait until every entry is taken and issue is idle."""
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk)
+            if self.sent == len(self.to_send) and not self._valid and int(self.dut.issue_idle.value):
+                await self.cycles(2)
+                if int(self.dut.issue_idle.value):
+                    return
+        raise AssertionError(f"issue not idle after {limit} cycles ({self.sent}/{len(self.to_send)} sent)")
+
+    def issued_counts(self):
+        value = int(self.dut.issued_count.value)
+        return [(value >> (8 * qubit)) & 0xFF for qubit in range(16)]
+
+
+def model_issue(env, entries, cursor):
+    """Expand the sent entries with the model, re-basing at shots as the testbench saw."""
+    returns = list(env.shot_returns)
+    rebases = list(env.rebase_times)
+
+    def hook(issue, boundary):
+        index = len(issue.shots) - 1
+        if index < len(returns):
+            issue.return_credit(returns[index])
+        if index < len(rebases):
+            issue.cursor = max(issue.cursor, (rebases[index] + REBASE_SAMPLES) & ((1 << 48) - 1))
+
+    model = Issue(env.table, cursor=cursor, credits=env.initial_credits, shot_hook=hook)
+    model.expand([FifoEntry(kind, data, 0, 0) for kind, data in entries])
+    return model
+
+
+def compare_steps(env, model, label="", credit=True):
+    """Written steps against the model's steps; returns a list of faults."""
+    faults = []
+    expected = [step for step in model.steps if step.events]
+    got = env.writes
+    for index, (step, (cycle, written)) in enumerate(zip(expected, got)):
+        lanes = sorted(event.lane for event in step.events)
+        if sorted(written) != lanes:
+            faults.append(f"{label} step {index} (cycle {cycle}): lanes {sorted(written)}, expected {lanes}")
+            break
+        for event in step.events:
+            value = written[event.lane]
+            want = event
+            if not credit and event.type == 2:
+                want = QueueEvent(**{**event.__dict__, "win_credit": (value >> 22) & 1})
+            if not want.matches(value):
+                faults.append(
+                    f"{label} step {index} (cycle {cycle}) lane {event.lane}: "
+                    f"got {QueueEvent.decode(event.lane, value)}, expected {event}"
+                )
+        if len(faults) > 10:
+            break
+    if len(got) != len(expected):
+        faults.append(f"{label} {len(got)} steps written, expected {len(expected)}")
+    return faults

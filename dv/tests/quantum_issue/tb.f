@@ -1,0 +1,1 @@
+dv/tests/quantum_issue/rqc_cp_issue_tb.sv

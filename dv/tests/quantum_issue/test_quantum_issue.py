@@ -1,0 +1,426 @@
+"""Quantum issue unit tests against the issue model.
+
+Every written step (the events of one cycle, all queues together) is compared
+with the model's expansion of the same FIFO entries, under random queue
+backpressure and FIFO gaps. Shot re-bases use the cycle at which the
+testbench saw issue leave its shot boundary, and the rule of the
+specification (at least the timebase plus 96 samples).
+"""
+
+import random
+
+import cocotb
+
+from issue_env import REBASE_SAMPLES, IssueEnv, compare_steps, model_issue
+from rqc_model import asm
+from rqc_model.asm import OpEntry
+from rqc_model.isa import KIND_ADVANCE, KIND_HALT, KIND_MASK, KIND_OP, KIND_SHOT
+from rqc_model.issue import EV_WINDOW, QueueEvent
+
+X90 = 0x01
+Z90 = 0x02
+H = 0x03
+CZ = 0x04
+MEAS = 0x10
+ACQ = 0x11
+SHORT_ACQ = 0x12
+ALL = 0x20
+EMPTY = 0x00
+Z180 = 0x05
+Z270 = 0x06
+
+
+def make_table(seed=1):
+    rng = random.Random(seed)
+    table = []
+    for code in range(256):
+        entry = OpEntry(
+            xy_pulse_en=rng.getrandbits(1), xy_phase_en=rng.getrandbits(1), flux_en=rng.getrandbits(1),
+            ro_en=rng.getrandbits(1), acq_en=rng.getrandbits(1), xy_phase=rng.getrandbits(16),
+            xy_start=rng.getrandbits(11), xy_len=rng.getrandbits(12), xy_amp=rng.getrandbits(16),
+            xy_flat=rng.getrandbits(12), flux_start=rng.getrandbits(11), flux_len=rng.getrandbits(12),
+            flux_amp=rng.getrandbits(16), flux_flat=rng.getrandbits(12), ro_start=rng.getrandbits(11),
+            ro_len=rng.getrandbits(12), ro_amp=rng.getrandbits(16), ro_flat=rng.getrandbits(12),
+            acq_len=rng.randrange(31, 4096), acq_wstart=rng.getrandbits(10), acq_delay=rng.getrandbits(10))
+        table.append(entry)
+    table[EMPTY] = OpEntry()
+    table[X90] = OpEntry(xy_pulse_en=1, xy_start=5, xy_len=24, xy_amp=0x7000, xy_flat=3)
+    table[Z90] = OpEntry(xy_phase_en=1, xy_phase=0x4000)
+    table[Z180] = OpEntry(xy_phase_en=1, xy_phase=0x8000)
+    table[Z270] = OpEntry(xy_phase_en=1, xy_phase=0xC000)
+    table[H] = OpEntry(xy_phase_en=1, xy_pulse_en=1, xy_phase=0x8000, xy_start=40, xy_len=24, xy_amp=0x7FFF)
+    table[CZ] = OpEntry(flux_en=1, flux_start=7, flux_len=40, flux_amp=0x8000, flux_flat=12)
+    table[MEAS] = OpEntry(ro_en=1, ro_start=1, ro_len=64, ro_amp=0x4000, ro_flat=200, acq_en=1, acq_len=255,
+                          acq_wstart=7, acq_delay=40)
+    table[ACQ] = OpEntry(acq_en=1, acq_len=100, acq_wstart=3, acq_delay=1000)
+    table[SHORT_ACQ] = OpEntry(acq_en=1, acq_len=10, acq_wstart=9, acq_delay=4)
+    table[ALL] = OpEntry(xy_pulse_en=1, xy_phase_en=1, flux_en=1, ro_en=1, acq_en=1, xy_phase=0x1234,
+                         xy_start=2047, xy_len=2048, xy_amp=0xFFFF, xy_flat=4095, flux_start=1, flux_len=1,
+                         flux_amp=1, flux_flat=1, ro_start=100, ro_len=1000, ro_amp=0x8001, ro_flat=0,
+                         acq_len=4095, acq_wstart=1023, acq_delay=1023)
+    return table
+
+
+def partition(rng, count):
+    """Split the 16 qubits into ``count`` disjoint non-empty random masks."""
+    qubits = list(range(16))
+    rng.shuffle(qubits)
+    cuts = sorted(rng.sample(range(1, 16), count - 1))
+    masks = []
+    for low, high in zip([0] + cuts, cuts + [16]):
+        masks.append(sum(1 << qubit for qubit in qubits[low:high]))
+    return masks
+
+
+class EntryGen:
+    """Random FIFO entry streams with a mirror of the mask registers."""
+
+    def __init__(self, seed, opcodes, cond_prob=0.0, own_prob=0.5, dup_prob=0.0, shot_prob=0.0,
+                 sparse_prob=0.3):
+        self.rng = random.Random(seed)
+        self.opcodes = opcodes
+        self.cond_prob = cond_prob
+        self.own_prob = own_prob
+        self.dup_prob = dup_prob
+        self.shot_prob = shot_prob
+        self.sparse_prob = sparse_prob
+        self.masks = [0] * 8
+
+    def bundle(self):
+        rng = self.rng
+        entries = []
+        if rng.random() < 0.5:
+            register = rng.randrange(8)
+            value = rng.randrange(65536)
+            self.masks[register] = value
+            entries.append((KIND_MASK, (register << 16) | value))
+        entries.append((KIND_ADVANCE, rng.choice([0, 1, 4, 24, rng.randrange(1 << 24)])))
+        count = rng.randrange(1, 5)
+        masks = partition(rng, count)
+        if rng.random() < self.sparse_prob:
+            masks = [mask & rng.randrange(1, 65536) or mask for mask in masks]
+        for mask in masks:
+            if rng.random() < self.dup_prob:
+                mask |= 1 << rng.randrange(16)
+            opcode = rng.choice(self.opcodes)
+            cond = {}
+            if rng.random() < self.cond_prob:
+                cond = dict(cond=True, own=rng.random() < self.own_prob, polarity=rng.getrandbits(1),
+                            qubit=rng.randrange(16))
+            registers = [index for index in range(8) if self.masks[index] == mask]
+            if registers and rng.random() < 0.7:
+                word = asm.operation(opcode, mask_register=rng.choice(registers), **cond)
+            else:
+                word = asm.operation(opcode, mask=mask, **cond)
+            entries.append((KIND_OP, word))
+        if rng.random() < self.shot_prob:
+            entries.append((KIND_SHOT, 0))
+        if rng.random() < 0.02:
+            entries.append((KIND_HALT, 0))
+        return entries
+
+    def stream(self, bundles):
+        entries = []
+        for _ in range(bundles):
+            entries += self.bundle()
+        return entries
+
+
+async def run_stream(dut, entries, seed=1, table=None, settle=True, **kwargs):
+    env = IssueEnv(dut, table or make_table(), seed=seed, **kwargs)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    env.send(entries)
+    if settle:
+        await env.drain()
+    return env
+
+
+def check_run(env, entries, label, credit=True):
+    faults = []
+    expected_start = (env.run_timebase + REBASE_SAMPLES) & ((1 << 48) - 1)
+    if env.cursor_start != expected_start:
+        faults.append(f"{label} cursor start {env.cursor_start:#x}, expected {expected_start:#x}")
+    model = model_issue(env, entries, expected_start)
+    faults += compare_steps(env, model, label, credit=credit)
+    if env.issued_counts() != model.issued:
+        faults.append(f"{label} issued counts {env.issued_counts()}, expected {model.issued}")
+    dups = [report.qubit for report in model.reports if report.name == "DUP_QUBIT"]
+    if env.dup_reports != dups:
+        faults.append(f"{label} DUP_QUBIT reports {env.dup_reports}, expected {dups}")
+    # One RECORD_DROP per window without a credit in the model, one event pulse
+    # per written step that has any such window in the design
+    drops = sum(1 for report in model.reports if report.name == "RECORD_DROP")
+    drop_steps = sum(1 for step in model.steps
+                     if any(event.type == EV_WINDOW and not event.win_credit for event in step.events))
+    if env.dropped_windows != drops or env.record_drops != drop_steps:
+        faults.append(f"{label} RECORD_DROP: {env.dropped_windows} windows in {env.record_drops} steps, "
+                      f"expected {drops} in {drop_steps}")
+    if env.busy_violations:
+        faults.append(f"{label} expansion while the copy ran, cycles {env.busy_violations[:5]}")
+    return faults, model
+
+
+@cocotb.test()
+async def masks_and_bundles(dut):
+    """Bundles of one to four operations over all 16 qubits, immediate and register masks."""
+    gen = EntryGen(3, [X90, Z90, H, CZ, MEAS, ACQ, ALL, EMPTY, Z180, Z270] + list(range(0x40, 0x48)))
+    entries = gen.stream(150)
+    env = await run_stream(dut, entries, seed=3, ready_prob=0.9)
+    faults, model = check_run(env, entries, "bundles")
+    assert not faults, "\n".join(faults)
+    dut._log.info("%d steps, %d opcode reads", len(env.writes), env.reads)
+
+
+@cocotb.test()
+async def conditions_and_own_qubit_splits(dut):
+    """Named and own-qubit conditions after uneven measurement counts."""
+    gen = EntryGen(5, [X90, Z90, H, CZ, MEAS, ACQ, ALL] + list(range(0x50, 0x58)), cond_prob=0.6, own_prob=0.6,
+                   sparse_prob=0.7)
+    entries = []
+    # Uneven counts across the tones of every line first
+    for qubit in range(16):
+        for _ in range(qubit % 4):
+            entries += [(KIND_ADVANCE, 8), (KIND_OP, asm.operation(ACQ, mask=1 << qubit))]
+    for code in (X90, Z90, H, CZ, MEAS, ALL):
+        entries += [(KIND_ADVANCE, 16), (KIND_OP, asm.operation(code, mask=0xFFFF, cond=True, own=True,
+                                                                 polarity=1))]
+    entries += gen.stream(150)
+    env = await run_stream(dut, entries, seed=5, ready_prob=0.8)
+    faults, model = check_run(env, entries, "conditions")
+    splits = sum(1 for step in model.steps for event in step.events if event.cond_own) 
+    assert not faults, "\n".join(faults)
+    assert splits > 100, f"only {splits} own-qubit events were made"
+
+
+@cocotb.test()
+async def duplicate_qubits(dut):
+    """Later operations sharing a qubit in one bundle are dropped whole and reported."""
+    gen = EntryGen(7, [X90, Z90, H, CZ, MEAS], dup_prob=0.4)
+    entries = [(KIND_ADVANCE, 4), (KIND_OP, asm.operation(X90, mask=0x00F0)),
+               (KIND_OP, asm.operation(Z90, mask=0x0F00)), (KIND_OP, asm.operation(MEAS, mask=0x0180)),
+               (KIND_OP, asm.operation(CZ, mask=0x0001)),
+               (KIND_ADVANCE, 4), (KIND_OP, asm.operation(MEAS, mask=0x0180))]
+    entries += gen.stream(120)
+    env = await run_stream(dut, entries, seed=7, ready_prob=0.7)
+    faults, model = check_run(env, entries, "dup")
+    assert not faults, "\n".join(faults)
+    assert len(env.dup_reports) > 20, f"only {len(env.dup_reports)} duplicates were made"
+
+
+@cocotb.test()
+async def full_queues(dut):
+    """Queues that stay full for long stretches stall issue without losing a step."""
+    gen = EntryGen(9, [X90, Z90, H, CZ, MEAS, ALL, ACQ], cond_prob=0.3)
+    entries = gen.stream(120)
+    env = IssueEnv(dut, make_table(), seed=9, ready_prob=0.3)
+    await env.start()
+    rng = random.Random(99)
+
+    def stall(env):
+        if rng.random() < 0.05:
+            env.stall_lanes[rng.randrange(24)] = rng.randrange(5, 80)
+
+    env.cycle_hook = stall
+    env.run()
+    await env.cycles(2)
+    env.send(entries)
+    await env.drain(60000)
+    faults, _ = check_run(env, entries, "full queues")
+    assert not faults, "\n".join(faults)
+    assert env.max_occupancy == 32, f"no queue filled up (deepest {env.max_occupancy})"
+
+
+@cocotb.test()
+async def shots_and_credits(dut):
+    """Shot markers, credit reserve stalls, credits per window and RECORD_DROP."""
+    gen = EntryGen(11, [X90, MEAS, ACQ, ALL, Z90], shot_prob=0.3)
+    entries = gen.stream(150)
+    rng = random.Random(111)
+    env = IssueEnv(dut, make_table(), seed=11, ready_prob=0.9, credits=6, reserve=4)
+    await env.start()
+    state = {"wait": 0, "seen": 0}
+    release_credit = []
+
+    def at_shot(env):
+        # Return credits a while after issue stalls at a boundary, sometimes none
+        if state["seen"] != len(env.rebase_times) + 1:
+            state["seen"] = len(env.rebase_times) + 1
+            state["wait"] = rng.randrange(0, 30)
+            env.shot_returns.append(0)
+        if state["wait"]:
+            state["wait"] -= 1
+            return
+        if env.credits < env.reserve and env.shot_returns[-1] == 0:
+            count = env.reserve - env.credits + rng.randrange(0, 3)
+            env.credits += count
+            env.shot_returns[-1] = count
+        release_credit.append(env.credits)
+
+    env.shot_policy = at_shot
+    env.run()
+    await env.cycles(2)
+    env.send(entries)
+    await env.drain(60000)
+    faults, model = check_run(env, entries, "shots")
+    shots = sum(1 for kind, _ in entries if kind == KIND_SHOT)
+    if len(env.rebase_times) != shots:
+        faults.append(f"{len(env.rebase_times)} shot boundaries released, expected {shots}")
+    windows = sum(1 for event in model.events() if event.type == EV_WINDOW and event.win_credit)
+    if env.credit_takes != windows:
+        faults.append(f"{env.credit_takes} credits taken, expected {windows}")
+    assert not faults, "\n".join(faults)
+    assert env.record_drops > 0, "no window ran without a credit"
+
+
+@cocotb.test()
+async def commit_at_shot(dut):
+    """A pending commit holds issue at the boundary until the copy is done."""
+    gen = EntryGen(13, [X90, MEAS, H], shot_prob=0.5)
+    entries = gen.stream(60)
+    rng = random.Random(131)
+    env = IssueEnv(dut, make_table(), seed=13, ready_prob=0.9)
+    await env.start()
+    state = {"phase": "idle", "count": 0, "commits": 0, "held": 0}
+
+    def commit(env):
+        phase = state["phase"]
+        if phase == "idle" and rng.random() < 0.02:
+            env.commit_pending = 1
+            state["phase"] = "pending"
+        elif phase == "pending" and env.at_shot:
+            state["held"] += 1
+            if rng.random() < 0.2:
+                env.copy_busy = 1
+                state["count"] = rng.randrange(3, 40)
+                state["phase"] = "copy"
+        elif phase == "copy":
+            state["count"] -= 1
+            if state["count"] == 0:
+                env.copy_busy = 0
+                env.commit_pending = 0
+                state["commits"] += 1
+                state["phase"] = "idle"
+
+    env.cycle_hook = commit
+    env.run()
+    await env.cycles(2)
+    env.send(entries)
+    await env.drain(60000)
+    faults, _ = check_run(env, entries, "commits")
+    assert not faults, "\n".join(faults)
+    assert state["commits"] >= 3, f"only {state['commits']} commits ran"
+
+
+@cocotb.test()
+async def copy_while_idle(dut):
+    """Entries that arrive during a copy wait for it; nothing is looked up meanwhile."""
+    gen = EntryGen(15, [X90, MEAS, H, ALL])
+    entries = gen.stream(40)
+    env = IssueEnv(dut, make_table(), seed=15, ready_prob=1.0)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    env.copy_busy = 1
+    env.send(entries)
+    await env.cycles(300)
+    if env.writes or env.reads:
+        raise AssertionError("issue expanded while the copy ran")
+    env.copy_busy = 0
+    await env.drain()
+    faults, _ = check_run(env, entries, "copy")
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test()
+async def window_length_floor(dut):
+    """A window shorter than 32 samples is written with a length field of 31."""
+    entries = [(KIND_ADVANCE, 100), (KIND_OP, asm.operation(SHORT_ACQ, mask=0x8001))]
+    env = await run_stream(dut, entries, seed=17)
+    assert len(env.writes) == 1, f"{len(env.writes)} steps written"
+    _, step = env.writes[0]
+    assert sorted(step) == [22, 23]
+    start = env.cursor_start
+    for lane in (22, 23):
+        event = QueueEvent.decode(lane, step[lane])
+        # From the specification: ACQ_LEN below 31 runs as 31, at T + ACQ_DELAY
+        assert event.type == EV_WINDOW and event.win_len == 31 and event.win_wstart == 9
+        assert event.time == start + 100 + 4, f"window time {event.time}"
+        assert event.tones == (1 if lane == 22 else 0x80)
+
+
+@cocotb.test()
+async def layer_rate(dut):
+    """Random single-qubit layers (a mask write and four masked operations) every 6 cycles."""
+    rng = random.Random(19)
+    entries = []
+    layers = 200
+    for _ in range(layers):
+        masks = partition(rng, 4)
+        register = rng.randrange(8)
+        entries.append((KIND_MASK, (register << 16) | masks[0]))
+        entries.append((KIND_ADVANCE, 26))
+        codes = [Z90, Z180, Z270]
+        rng.shuffle(codes)
+        entries.append((KIND_OP, asm.operation(codes[0], mask_register=register)))
+        entries.append((KIND_OP, asm.operation(codes[1], mask=masks[1])))
+        entries.append((KIND_OP, asm.operation(codes[2], mask=masks[2])))
+        entries.append((KIND_OP, asm.operation(X90, mask=masks[3])))
+    env = IssueEnv(dut, make_table(), seed=19, valid_prob=1.0, ready_prob=1.0)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    env.send(entries)
+    await env.drain()
+    faults, model = check_run(env, entries, "rate")
+    assert not faults, "\n".join(faults)
+    assert len(env.writes) == 4 * layers, f"{len(env.writes)} steps for {layers} layers of four operations"
+    # Sustained rate, away from the start, between the first steps of layers
+    starts = [cycle for index, (cycle, _) in enumerate(env.writes) if index % 4 == 0]
+    per_layer = (starts[-10] - starts[10]) / (layers - 20)
+    dut._log.info("layer rate: %.2f cycles per layer (%d cycles for the whole stream of %d layers)",
+                  per_layer, env.writes[-1][0] - env.writes[0][0], layers)
+    assert per_layer <= 6.0, f"{per_layer:.2f} cycles per layer, target 6"
+
+
+async def reset_under_traffic(dut, signal):
+    gen = EntryGen(21, [X90, MEAS, H, ALL], shot_prob=0.1)
+    entries = gen.stream(60)
+    env = IssueEnv(dut, make_table(), seed=21, ready_prob=0.5)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    env.send(entries)
+    await env.cycles(150)
+    assert env.writes, "nothing written before the reset"
+    dut.core_rst_n.value = 0
+    if signal == "rst_n":
+        dut.rst_n.value = 0
+    await env.cycles(3)
+    dut.core_rst_n.value = 1
+    dut.rst_n.value = 1
+    env.restart()
+    assert int(dut.issue_idle.value) and int(dut.s_qi_ready.value), "issue not idle after the reset"
+    assert env.issued_counts() == [0] * 16, "issued counts survived the reset"
+    # Mask register 0 is clear again, so this operation makes nothing; the rest is compared
+    after = [(KIND_ADVANCE, 5), (KIND_OP, asm.operation(X90, mask_register=0)),
+             (KIND_ADVANCE, 5), (KIND_OP, asm.operation(MEAS, mask=0x0101))]
+    env.valid_prob = 1.0
+    env.run()
+    env.send(after)
+    await env.drain()
+    faults, _ = check_run(env, after, f"after {signal}")
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test()
+async def core_reset_under_traffic(dut):
+    """A core reset clears masks, counts and the FIFO; the FIFO takes an entry right after."""
+    await reset_under_traffic(dut, "core_rst_n")
+
+
+@cocotb.test()
+async def block_reset_under_traffic(dut):
+    """The same with rst_n."""
+    await reset_under_traffic(dut, "rst_n")
