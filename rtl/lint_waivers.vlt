@@ -59,3 +59,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_window_merge.v" -match "*payload*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_acq_sample.v" -match "*'kernel_*_sum'[16:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_discriminator.v" -match "*'rotated_full'[14:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_feedline.v" -match "*'timebase'[1:0]*"
+
+// Flux channel: low bits dropped by the specified scale and rounding shifts,
+// and envelope offsets taken modulo 2,048 samples
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'gain_product'[15:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'product'[32,14:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'after'[13:12]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'sample_offset'[11]*"
+
+// Timeline: conditions read only the bit and sequence number of a result
+// register, not its late and gap flags
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_arm_stage.v" -match "*result_reg*"
