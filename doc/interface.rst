@@ -222,9 +222,15 @@ complex weights, weight ``m`` of readout tone ``q`` at
 ``0x30000 + 0x1000 q + 4 m``, I low, Q high.
 
 Program writes are refused (SLVERR, no write, ``ERR.BUSY_WRITE``) while the
-core is RUNNING. Envelope and weight accesses, read or write, are refused the
-same way unless the block is drained (``STATUS.DRAINED``), because a lane may
-still read them.
+core is RUNNING. Program reads while RUNNING are refused the same way (SLVERR,
+``ERR.BUSY_WRITE``), because the fetch owns the RAM. Envelope and weight
+accesses, read or write, are refused the same way unless the block is drained
+(``STATUS.DRAINED``), because a lane may still read them.
+
+The pipeline's scratchpad accesses and the fetch always go before the host's,
+and the host waits. A pipeline store and a host write to one scratchpad word
+land in either order, each whole, and a host write with a partial strobe never
+undoes a pipeline store made while it merges.
 
 Control and status registers
 ----------------------------
@@ -339,13 +345,16 @@ bits read zero.
 
 Writing CTRL with RUN set while the core is STOPPED or HALTED starts it (see
 Core states). STOP while RUNNING stops it. RUN and STOP in one write, or RUN
-while RUNNING, do nothing. CORE_RESET wins over RUN.
+while RUNNING, do nothing. CORE_RESET wins over RUN. COMMIT written while a
+commit copy runs (COPY_BUSY) asks for one more commit after it, so COMMIT then
+still reads as pending once the first copy is done.
 
 Errors
 ------
 
-ERR bits are sticky and cleared by writing one. ``irq`` is high while
-``ERR & IRQ_EN`` is non-zero.
+ERR bits are sticky and cleared by writing one. An event in the same cycle as
+the write that clears its bit keeps the bit set, and SAT bits behave the same
+way. ``irq`` is high while ``ERR & IRQ_EN`` is non-zero.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +402,7 @@ ERR bits are sticky and cleared by writing one. ``irq`` is high while
      - SYNC arrived while armed but the block was not idle: ignored, arm kept
    * - 11
      - BUSY_WRITE
-     - Program write while running, or envelope or weight access while not
+     - Program access while running, or envelope or weight access while not
        drained: SLVERR, no write
    * - 12
      - WINDOW_GAP
@@ -618,7 +627,8 @@ table entry ``E`` makes these events, all at cursor ``T`` unless stated:
        measurement
 
 The steps of one operation are: phase updates (if any), then pulses and
-windows. A conditional on each tone's own qubit whose tones expect different
+windows. A window is never conditional; the condition fields of an operation
+apply to its pulses and phase updates only. A conditional on each tone's own qubit whose tones expect different
 sequence numbers is written as one event per distinct number, each with the
 tones that expect it, in ascending tone order, one step each. Every step takes
 one cycle.
@@ -947,7 +957,9 @@ A commit copies the shadow calibration to the active copy: the registers at
 once and the opcode table one entry a cycle, then the version increments.
 While the copy runs (COPY_BUSY), quantum issue does not expand, in every core
 state and through a core reset, and host writes to the shadow copy and the
-opcode table wait (the AXI write is not completed). A shadow write accepted
+opcode table wait (the AXI write is not completed). Reads of the opcode table
+wait the same way, and reads of the calibration registers are served during
+the copy. A shadow write accepted
 before the copy starts is part of the new version, a write waiting on the copy
 lands after it. A commit requested while the core is STOPPED or HALTED waits
 for the block to drain and then takes effect. A pulse or window always runs

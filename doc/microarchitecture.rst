@@ -84,14 +84,17 @@ cycles after it.
 Host port
 ---------
 
-``rqc_host_port`` contains the AXI slave, the control and status registers,
-the program RAM and the scratchpad.
+``rqc_host_port #(AXI_ID_WIDTH, TONE_LINES)`` contains the AXI slave, the
+control and status registers, the program RAM and the scratchpad, and it is
+the master of the register bus and the lane memory bus.
 
 .. list-table::
    :header-rows: 1
 
    * - Group
      - Signals
+   * - AXI
+     - ``s_axi_*`` as the top-level ports, and ``irq``
    * - Program fetch
      - in ``prog_rd_en``, ``prog_rd_addr[13:0]``; out ``prog_rd_data[31:0]``
        (one cycle after the request, held)
@@ -102,7 +105,7 @@ the program RAM and the scratchpad.
    * - Control out
      - ``run_pulse``, ``stop_pulse``, ``start_pc[13:0]``, ``core_rst_n``,
        ``commit_pending``, ``sync_arm``, ``epoch[47:0]``, ``gate_force``,
-       ``record_reserve[5:0]``, ``drained``
+       ``record_reserve[5:0]``, ``drained``, ``late_clear``
    * - Status in
      - ``core_state[1:0]``, ``halt_pc[13:0]``, ``halt_cause[3:0]``,
        ``issue_idle``, ``timeline_empty``, ``lane_busy[23:0]``,
@@ -113,11 +116,42 @@ the program RAM and the scratchpad.
      - ``err_set[15:0]`` (OR of the units' event pulses, one bit per ERR
        bit), ``err_info_pulse`` with ``err_info[12:0]`` (``[3:0]`` qubit,
        ``[12:8]`` lane), ``sat_set[21:0]``
-   * - Out
-     - ``irq``
+   * - Register bus
+     - out ``rb_cal_req``, ``rb_res_req``, ``rb_tl_req``, ``rb_pwr_req``,
+       ``rb_we``, ``rb_addr[19:0]``, ``rb_wdata[63:0]``, ``rb_wstrb[7:0]``;
+       in ``rb_<t>_ack`` and ``rb_<t>_rdata[63:0]`` per target
+   * - Lane memory bus
+     - out ``lmem_req``, ``lmem_we``, ``lmem_sel[6:0]``, ``lmem_addr[7:0]``,
+       ``lmem_wdata[127:0]``; in ``lmem_rdata_tone[TONE_LINES*128-1:0]``
+       (tone-synthesis line ``l`` at ``[128l+127:128l]``, XY lines 0 to 3 and
+       readout-drive lines 4 and 5), ``lmem_rdata_flux[127:0]``,
+       ``lmem_rdata_readout[127:0]``
 
 ``drained`` is ``core_state != RUNNING``, ``issue_idle``,
 ``timeline_empty``, no ``lane_busy`` and not ``results_busy``, registered.
+``core_rst_n`` is a register, so it rises one cycle after ``rst_n`` does and
+falls in the cycle after CTRL.CORE_RESET is written. While CORE_RESET is set
+the port reports the core as STOPPED itself. ``run_pulse`` is sent only for a
+RUN without STOP or CORE_RESET while the core is not RUNNING, and
+``stop_pulse`` only for a STOP without RUN while it is RUNNING.
+``commit_pending`` falls in the cycle after ``commit_done_pulse`` unless
+COMMIT was written during the copy, and ``sync_arm`` falls in the cycle after
+``sync_done_pulse``. ``late_clear`` is high for one cycle after a write of one
+to ERR.LATE. ``commit_done_pulse`` and ``sync_done_pulse`` also set
+ERR.COMMIT_DONE and ERR.SYNC_DONE, and any ``sat_set`` bit sets ERR.SAT.
+
+Each AXI channel passes a small flop FIFO, and the ready and valid outputs are
+gated by ``rst_n``, so nothing is accepted or offered in any reset cycle and an
+address is accepted in the first cycle after it. The write engine runs one beat
+a cycle into the CSRs and the lane memory bus, and one 32-bit word a cycle
+into the program RAM and scratchpad; a word with a partial strobe takes a
+read, a cycle for the merge and a write, and starts again from the read if the
+pipeline stores to that word in between. The read engine issues one access a
+cycle. CSR and RAM data return one cycle after issue and lane memory data three
+cycles after (the bus request is a register), and an access only issues when
+its data cannot arrive before that of an earlier one. A register bus access
+waits until the earlier read data has arrived. LANE_CNT and ACTIVITY writes
+are dropped in the port.
 
 Calibration bank
 ----------------
@@ -127,6 +161,9 @@ Calibration bank
 
    * - Group
      - Signals
+   * - Register bus
+     - in ``rb_cal_req``, ``rb_we``, ``rb_addr[19:0]``, ``rb_wdata[63:0]``,
+       ``rb_wstrb[7:0]``; out ``rb_cal_ack``, ``rb_cal_rdata[63:0]``
    * - Commit
      - in ``commit_pending``, ``core_running``, ``issue_at_shot``,
        ``timeline_drained``; out ``copy_busy``, ``commit_done_pulse``,
@@ -142,10 +179,22 @@ Calibration bank
 
 A commit starts when ``commit_pending`` and ``timeline_drained`` are high and
 either the core is not running or issue is stalled at a shot boundary
-(``issue_at_shot``). The copy takes the registers in its first cycle, the
-table over 256 cycles, then increments the version and pulses
-``commit_done_pulse``. ``timeline_drained`` is ``timeline_empty``, no
-``lane_busy`` and not ``results_busy``.
+(``issue_at_shot``). ``timeline_drained`` is ``timeline_empty``, no
+``lane_busy``, not ``results_busy``, and issue either idle or stalled at a
+shot boundary.
+
+If the start condition holds in cycle ``S``, ``copy_busy`` is high from
+``S + 1`` to ``S + 257``. The registers are copied at the end of ``S + 1``.
+Shadow table entry ``k`` is read in cycle ``S + 1 + k`` and written into the
+active table in the next cycle. The version steps and ``commit_done_pulse``
+is high in ``S + 258``, and a new commit can start from ``S + 259``. A
+register bus access performed in ``S`` or earlier is part of the copy.
+
+The bank acknowledges a register access one cycle after the request and an
+opcode-table read two cycles after. Shadow writes and opcode-table reads that
+arrive while ``copy_busy`` is high are performed, and acknowledged, after the
+copy. The active opcode table is written only under ``copy_busy``, and issue
+must not raise ``op_rd_en`` then.
 
 Classical pipeline
 ------------------
@@ -354,12 +403,13 @@ room for it.
 At release the queue judges lateness. An event is late when it is released
 after ``C - 12`` or when its time is earlier than the time of the event
 released just before it on the same queue, whatever that event was (late
-events and markers included). Shot markers are never late. A late pulse or
+events and markers included). An honoured SYNC clears that last time, because
+the new epoch may be lower. Shot markers are never late. A late pulse or
 phase update is counted at release, holds its arm slot until it leaves like
-any other event and then plays nothing. Events
-of a kind the lane does not play are dropped at release without a count:
-windows and markers on tone and flux queues, phase updates on flux queues,
-and pulses and phase updates on acquisition queues.
+any other event and then plays nothing. Events of a kind the lane does not
+play are dropped at release without a count: windows and markers on tone and
+flux queues, phase updates on flux queues, and pulses and phase updates on
+acquisition queues.
 
 Arm stage and decision
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -427,7 +477,11 @@ Tone synthesis
 
 ``rqc_tone_synth #(TONES, TONE_BASE)`` is one line. ``TONE_BASE`` is the
 global number of its tone 0 and selects its calibration and lane memory
-selects.
+selects. Each tone has a phase accumulator (``rqc_phase_acc``) on ``clk``, an
+envelope player (``rqc_tone_player``) with its two envelope banks, and a phase
+path (``rqc_tone_phase``) with one ``rqc_sincos`` per sample position. The
+mixer (``rqc_tone_mix``) takes every tone's scaled envelope and sine and
+cosine and loads the DAC register.
 
 .. list-table::
    :header-rows: 1
@@ -437,27 +491,135 @@ selects.
    * - Clocks
      - ``clk``, ``lane_clk``, ``rst_n``, ``core_rst_n``, ``sync_clear_pulse``
    * - Events
-     - the line's slice of the timeline's tone-lane signals
+     - ``tone_pulse_valid[TONES]``, ``tone_pulse_pos[TONES*2]``,
+       ``tone_pulse_start[TONES*11]``, ``tone_pulse_len[TONES*12]``,
+       ``tone_pulse_amp[TONES*16]``, ``tone_pulse_flat[TONES*12]``,
+       ``tone_phase_valid[TONES]``, ``tone_phase_inc[TONES*64]``: the line's
+       slice of the timeline's tone-lane signals
    * - Calibration
-     - ``tone_freq``, ``tone_amp`` slices
+     - ``tone_freq[TONES*32]``, ``tone_amp[TONES*16]``
    * - Memory
-     - lane memory bus; out ``lmem_rdata``
+     - ``lmem_req``, ``lmem_we``, ``lmem_sel[6:0]``, ``lmem_addr[7:0]``,
+       ``lmem_wdata[127:0]``; out ``lmem_rdata[127:0]``
    * - Out
-     - ``dac_data[127:0]``, ``busy``, ``acc_out[TONES*32]`` (the phase
-       accumulators in the current cycle, for readout), ``cut_pulse`` with
-       ``cut_tone``, ``sat_pulse``
+     - ``dac_data[127:0]``, ``busy``, ``acc_out[TONES*32]``, ``cut_pulse``,
+       ``cut_tone[4:0]``, ``sat_pulse``
 
 An event presented in cycle ``E`` plays its first sample at the DAC port in
-cycle ``E + 8``. ``busy`` is high while a pulse is active or data is in the
-pipeline, and drops no later than the cycle after the DAC register holds zero.
+cycle ``E + 8``. The lane clock must run in ``E``. Everything from the
+envelope read to the DAC register is on ``lane_clk``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Envelope
+     - Phase
+   * - ``E``
+     - Plan the four samples of the DAC cycle, read the new pulse's first
+       words in free banks, load the read address register, ``g = (A a) >> 16``
+     - Frame at each position, ``acc + 32f + kf + (theta_k << 16)``
+   * - ``E + 1``
+     - Read the remaining words
+     - Table lookup
+   * - ``E + 2``
+     - Select the samples from the last three words of each bank
+     - Slope product and sum
+   * - ``E + 3``
+     - ``u = (v g + 2^11) >>> 12``
+     - Quadrant
+   * - ``E + 4``
+     - Partial products of ``u`` with sine and cosine split at bit 9
+     -
+   * - ``E + 5``
+     - Full-precision ``y`` of each tone
+     -
+   * - ``E + 6``
+     - Tone sum plus ``2^20``
+     -
+   * - ``E + 7``
+     - ``>>> 21``, saturation, DAC register
+     -
+
+Each tone needs at most two new envelope words when a pulse starts and one a
+cycle after that, and the two banks give two reads a cycle. Reads for the
+running pulse have priority. A new pulse's first words go out in the event
+cycle in the banks that are free and the rest one cycle later, which never
+meets the running pulse's next read in the same bank. Each bank keeps its last
+three words (RAM output and two hold registers, with their addresses), which
+covers a new pulse's first word being followed by the cut pulse's last read
+and the next pulse's first read before its second cycle plays.
+
+The reads cannot keep up with pulses that start in consecutive cycles on one
+tone (six- and two-sample pulses in turn need 2.5 words a cycle), so a pulse
+whose start cycle is the cycle after the start cycle of the previous pulse on
+its tone is dropped. It plays nothing, the earlier pulse plays on as if it had
+not come, and it is reported like a cut. A pulse of length zero is ignored
+(it neither plays nor cuts).
+
+The accumulator is ``acc_reg`` masked to zero in the ``sync_clear_pulse``
+cycle, so ``acc_out`` reads zero in that cycle as the specification asks,
+from a register and one gate. The phase path forms the DAC cycle's
+accumulator as ``acc + 32f`` in cycle ``E``. This is exact because ``f``
+changes only at a commit, which waits for a drained timeline, and SYNC clears
+only a drained block, and issue puts the next event at least 24 cycles later.
+
+``cut_pulse`` and ``cut_tone`` (the global tone number, the lowest one when
+several tones cut in a cycle) are registered on ``clk`` and are high in
+``E + 1``. ``busy`` is registered on ``clk`` and is high from ``E + 1`` while a
+pulse is active or a sample is in the pipeline. It drops in the cycle in which
+the DAC register holds zero again. ``sat_pulse`` is high with every DAC word
+that has a saturated sample. Host read data comes two cycles after the
+request, and the host path is reset by ``rst_n`` alone, because the envelopes
+stay open to the host through a core reset.
+
+``rqc_sincos (clk, en, phase[31:0], sin[17:0], cos[17:0])`` is shared with
+readout. A phase presented in cycle ``c`` gives its sine and cosine in
+``c + 3``. Its three stages advance only in cycles with ``en`` high.
 
 Flux
 ----
 
-``rqc_flux`` holds 16 channels, each on its own lane clock, with the
-timeline's flux-lane signals, ``flux_scale``, ``flux_offset``, ``copy_busy``,
-the lane memory bus, and out ``dac_flux_data``, ``busy[16]``, ``cut`` and
-``sat`` events. An event presented in cycle ``E`` plays at cycle ``E + 8``.
+``rqc_flux #(CHANNELS)`` holds the flux channels (``rqc_flux_channel``), each
+on its own lane clock ``lane_clk[c]`` (lane ``6 + c`` at the top).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+   * - Clocks
+     - ``clk``, ``lane_clk[CHANNELS]``, ``rst_n``, ``core_rst_n``
+   * - Events
+     - ``flux_pulse_valid[CHANNELS]``, ``flux_pulse_pos[CHANNELS*2]``,
+       ``flux_pulse_start[CHANNELS*11]``, ``flux_pulse_len[CHANNELS*12]``,
+       ``flux_pulse_amp[CHANNELS*16]``, ``flux_pulse_flat[CHANNELS*12]``
+   * - Calibration
+     - ``flux_scale[CHANNELS*16]``, ``flux_offset[CHANNELS*16]``
+   * - Memory
+     - lane memory bus, selects 64 to 79; out ``lmem_rdata[127:0]``
+   * - Out
+     - ``dac_flux_data[CHANNELS*64]``, ``busy[CHANNELS]``, ``cut_pulse``,
+       ``cut_channel[3:0]``, ``sat_pulse[CHANNELS]``
+
+An event presented in cycle ``E`` plays at cycle ``E + 8``. In ``E`` the
+channel plans the samples of the DAC cycle and queues the words they need; a
+word holds eight samples, so the one RAM port reads them from ``E + 1`` on,
+well before the select stage in ``E + 5`` takes them from the last six reads.
+``w = (v g + 2^14) >>> 15`` follows in ``E + 6``, and in ``E + 7`` each
+position without a sample repeats the last ``w`` and the DAC register takes
+``O + w`` saturated. Pulses on one channel must start at least four cycles
+apart, or the single port could owe more words than it can read in time. A
+pulse that starts sooner is dropped and reported like a cut.
+
+The DAC register reloads from the current ``flux_offset`` on every lane clock
+edge, so a commit moves the held output when the power manager opens the
+gate during ``copy_busy``; the unit itself needs no ``copy_busy``. The DAC
+register is zero while ``rst_n`` is low and shows the offset while
+``core_rst_n`` alone is low, with ``w`` cleared. ``sat_pulse[c]`` is high with
+every DAC word of the channel that has a saturated sample, held ones
+included. ``busy``, ``cut_pulse`` and ``cut_channel`` behave as in tone
+synthesis.
 
 Readout
 -------

@@ -1,0 +1,4 @@
+rtl/rqc_ram_sp.v
+rtl/rqc_calib_regs.v
+rtl/rqc_calib_table.v
+rtl/rqc_calib_bank.v

@@ -1,0 +1,135 @@
+`include "rqc_defs.vh"
+
+// Shadow and active calibration registers
+//
+// The host writes the shadow copy with byte strobes, and a copy strobe moves
+// the whole shadow copy into the active copy in one cycle. The active copy
+// drives the flat buses to the lanes. Both copies read back with the window
+// layout (TONE, FLUX, DISC at 8-byte offsets).
+module rqc_calib_regs (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    // Host access, offset in 64-bit words within the window
+    input  wire                          wr_en,
+    input  wire [                   7:0] wr_index,
+    input  wire [                  63:0] wr_data,
+    input  wire [                   7:0] wr_strb,
+    input  wire                          rd_active,
+    input  wire [                   7:0] rd_index,
+    output reg  [                  63:0] rd_data,
+    // Commit
+    input  wire                          copy,
+    // Active values
+    output wire [ `RQC_NUM_TONES*32-1:0] tone_freq,
+    output wire [ `RQC_NUM_TONES*16-1:0] tone_amp,
+    output wire [  `RQC_NUM_FLUX*16-1:0] flux_scale,
+    output wire [  `RQC_NUM_FLUX*16-1:0] flux_offset,
+    output wire [`RQC_NUM_QUBITS*16-1:0] disc_cos,
+    output wire [`RQC_NUM_QUBITS*16-1:0] disc_sin,
+    output wire [`RQC_NUM_QUBITS*32-1:0] disc_thr
+);
+
+  localparam TONES = `RQC_NUM_TONES;
+  localparam FLUX = `RQC_NUM_FLUX;
+  localparam QUBITS = `RQC_NUM_QUBITS;
+  localparam TONE_W = 48;
+  localparam FLUX_W = 32;
+  localparam DISC_W = 64;
+
+  reg  [TONE_W-1:0] tone_shadow_reg               [ 0:TONES-1];
+  reg  [TONE_W-1:0] tone_active_reg               [ 0:TONES-1];
+  reg  [FLUX_W-1:0] flux_shadow_reg               [  0:FLUX-1];
+  reg  [FLUX_W-1:0] flux_active_reg               [  0:FLUX-1];
+  reg  [DISC_W-1:0] disc_shadow_reg               [0:QUBITS-1];
+  reg  [DISC_W-1:0] disc_active_reg               [0:QUBITS-1];
+
+  // Byte strobes
+  wire [      63:0] byte_mask;
+  wire [      63:0] wr_bits = wr_data & byte_mask;
+
+  genvar g;
+  generate
+    for (g = 0; g < 8; g = g + 1) begin : g_mask
+      assign byte_mask[8*g+:8] = {8{wr_strb[g]}};
+    end
+  endgenerate
+
+  // Window rows: TONE 0-31, FLUX 32-47, DISC 48-63
+  wire wr_tone = wr_en && (wr_index[7:5] == 3'b000);
+  wire wr_flux = wr_en && (wr_index[7:4] == 4'b0010);
+  wire wr_disc = wr_en && (wr_index[7:4] == 4'b0011);
+
+  generate
+    for (g = 0; g < TONES; g = g + 1) begin : g_tone
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          tone_shadow_reg[g] <= {TONE_W{1'b0}};
+          tone_active_reg[g] <= {TONE_W{1'b0}};
+        end else begin
+          if (wr_tone && wr_index[4:0] == g) begin
+            tone_shadow_reg[g] <= (tone_shadow_reg[g] & ~byte_mask[TONE_W-1:0])
+                | wr_bits[TONE_W-1:0];
+          end
+          if (copy) begin
+            tone_active_reg[g] <= tone_shadow_reg[g];
+          end
+        end
+      end
+      assign tone_freq[32*g+:32] = tone_active_reg[g][`RQC_CAL_TONE_FREQ];
+      assign tone_amp[16*g+:16]  = tone_active_reg[g][`RQC_CAL_TONE_AMP];
+    end
+
+    for (g = 0; g < FLUX; g = g + 1) begin : g_flux
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          flux_shadow_reg[g] <= {FLUX_W{1'b0}};
+          flux_active_reg[g] <= {FLUX_W{1'b0}};
+        end else begin
+          if (wr_flux && wr_index[3:0] == g) begin
+            flux_shadow_reg[g] <= (flux_shadow_reg[g] & ~byte_mask[FLUX_W-1:0])
+                | wr_bits[FLUX_W-1:0];
+          end
+          if (copy) begin
+            flux_active_reg[g] <= flux_shadow_reg[g];
+          end
+        end
+      end
+      assign flux_scale[16*g+:16]  = flux_active_reg[g][`RQC_CAL_FLUX_SCALE];
+      assign flux_offset[16*g+:16] = flux_active_reg[g][`RQC_CAL_FLUX_OFFSET];
+    end
+
+    for (g = 0; g < QUBITS; g = g + 1) begin : g_disc
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          disc_shadow_reg[g] <= {DISC_W{1'b0}};
+          disc_active_reg[g] <= {DISC_W{1'b0}};
+        end else begin
+          if (wr_disc && wr_index[3:0] == g) begin
+            disc_shadow_reg[g] <= (disc_shadow_reg[g] & ~byte_mask) | wr_bits;
+          end
+          if (copy) begin
+            disc_active_reg[g] <= disc_shadow_reg[g];
+          end
+        end
+      end
+      assign disc_cos[16*g+:16] = disc_active_reg[g][`RQC_CAL_DISC_COS];
+      assign disc_sin[16*g+:16] = disc_active_reg[g][`RQC_CAL_DISC_SIN];
+      assign disc_thr[32*g+:32] = disc_active_reg[g][`RQC_CAL_DISC_THR];
+    end
+  endgenerate
+
+  // Read back
+  always @(*) begin
+    rd_data = 64'd0;
+    if (rd_index[7:5] == 3'b000) begin
+      rd_data[TONE_W-1:0] = rd_active ? tone_active_reg[rd_index[4:0]]
+          : tone_shadow_reg[rd_index[4:0]];
+    end else if (rd_index[7:4] == 4'b0010) begin
+      rd_data[FLUX_W-1:0] = rd_active ? flux_active_reg[rd_index[3:0]]
+          : flux_shadow_reg[rd_index[3:0]];
+    end else if (rd_index[7:4] == 4'b0011) begin
+      rd_data = rd_active ? disc_active_reg[rd_index[3:0]] : disc_shadow_reg[rd_index[3:0]];
+    end
+  end
+
+endmodule
