@@ -1,0 +1,554 @@
+"""Timeline unit tests: queues, release, late rule, arm stages, merge, SYNC and status."""
+
+import cocotb
+from cocotb.triggers import RisingEdge, Timer
+
+from rqc_model.issue import LANE_ACQ0, LANE_FLUX0, LANE_RO0, NUM_LANES, lane_kind
+from rqc_model.timeline import Timeline
+from timeline_env import (
+    WRITE_LATENCY,
+    ERR_LATE,
+    ERR_REPLACED,
+    ERR_SYNC_DONE,
+    ERR_SYNC_IGNORED,
+    ERR_UNRESOLVED,
+    ERR_WINDOW_GAP,
+    TimelineEnv,
+    marker,
+    phase,
+    pulse,
+    tones_of,
+    window,
+)
+
+MAX_WINDOW_SAMPLES = 64
+
+
+def result(seq, bit):
+    return (seq & 0xFF) << 8 | bit
+
+
+class RandomStreams:
+    """Random events on all 24 queues, generated cycle by cycle.
+
+    Tone and flux queues get pulses and phase updates with conditions, same-time
+    groups, out-of-order times and events written too close to their time.
+    Feedlines get windows at distinct cycles and markers no earlier than the
+    window before them, never two markers in a row, so the model's one
+    marker per feedline and cycle holds.
+    """
+
+    def __init__(self, env, rate=0.12, window_rate=0.03):
+        self.env = env
+        self.rng = env.rng
+        self.rate = rate
+        self.window_rate = window_rate
+        self.last_time = [0] * NUM_LANES
+        self.last_window_end = [0] * NUM_LANES
+        self.marked = [True] * NUM_LANES
+        self.active = True
+
+    def __call__(self, env, cycle):
+        rng = self.rng
+        if rng.random() < 0.06:
+            qubit = rng.randrange(16)
+            seq = (env.results[qubit] >> 8) + 1
+            env.results[qubit] = result(seq, rng.randrange(2))
+        if not self.active:
+            return
+        for lane in range(NUM_LANES):
+            kind = lane_kind(lane)
+            if kind == "acq":
+                self.feedline(cycle, lane)
+            elif rng.random() < self.rate:
+                env.queue(self.line_event(cycle, lane), cycle)
+
+    def line_event(self, cycle, lane):
+        rng = self.rng
+        choice = rng.random()
+        last = self.last_time[lane]
+        if choice < 0.3 and last >= 4 * (cycle + 14):
+            time = last
+        elif choice < 0.35 and last > 64:
+            time = last - rng.randrange(1, 48)
+        else:
+            lead = rng.randrange(22, 60) if rng.random() < 0.9 else rng.randrange(0, 16)
+            time = max(last + rng.randrange(1, 40), 4 * (cycle + lead) + rng.randrange(4))
+        self.last_time[lane] = max(time, last)
+        tones = rng.randrange(1, 1 << tones_of(lane))
+        fields = {}
+        if rng.random() < 0.25:
+            own = rng.randrange(2)
+            qubit = rng.randrange(16)
+            if own:
+                qubit = {"xy": 4 * lane, "ro": 8 * (lane - LANE_RO0), "flux": lane - LANE_FLUX0}[lane_kind(lane)]
+            seq = ((self.env.results[qubit] >> 8) + rng.randrange(2)) & 0xFF
+            fields = dict(cond_en=1, cond_own=own, cond_qubit=qubit, cond_pol=rng.randrange(2), cond_seq=seq)
+        if lane_kind(lane) != "flux" and rng.random() < 0.4:
+            return phase(lane, time, tones, rng.randrange(1 << 16), **fields)
+        return pulse(lane, time, tones, start=rng.randrange(2048), length=rng.randrange(4096),
+                     amp=rng.randrange(1 << 16), flat=rng.randrange(4096), **fields)
+
+    def feedline(self, cycle, lane):
+        rng = self.rng
+        line = lane - LANE_ACQ0
+        if rng.random() < self.window_rate:
+            length = rng.randrange(MAX_WINDOW_SAMPLES)
+            start = max(self.last_window_end[lane] + rng.randrange(-12, 40), 4 * (cycle + 40) + rng.randrange(4))
+            if start >> 2 <= self.last_time[lane] >> 2:
+                start = (self.last_time[lane] & ~3) + 4 + rng.randrange(4)
+            self.last_time[lane] = start
+            self.last_window_end[lane] = start + max(length, 31) + 1
+            self.marked[lane] = False
+            self.env.queue(window(line, start, rng.randrange(1, 256), length, win_wstart=rng.randrange(1024),
+                                  win_credit=rng.randrange(2)), cycle)
+        elif rng.random() < 0.01 and not self.marked[lane]:
+            self.env.queue(marker(line, self.last_time[lane]), cycle)
+            self.marked[lane] = True
+
+
+async def new_env(dut, seed=1):
+    env = TimelineEnv(dut, seed)
+    await env.start()
+    return env
+
+
+@cocotb.test()
+async def test_random_streams(dut):
+    """Random traffic on every queue matches the model cycle for cycle."""
+    env = await new_env(dut, seed=11)
+    streams = RandomStreams(env)
+    env.results_hook = streams
+    env.write_chance = 0.9
+    await env.run(2500)
+    streams.active = False
+    await env.drain()
+    env.check_clean()
+
+    # Everything presented, counters and LATE_INFO as the model says
+    released = len(env.model.released)
+    assert released == env.model.writes, f"{env.model.writes} written, {released} released"
+    assert sum(env.model.late_count) > 20, "stream produced too few late events"
+    assert sum(env.model.unresolved_count) > 5, "stream produced too few unresolved events"
+    assert any(report.name == "REPLACED" for report in env.model.reports)
+    assert any(report.name == "WINDOW_GAP" for report in env.model.reports)
+    assert int(dut.timeline_empty.value) == 1
+    await env.check_counts()
+    time, lane = env.model.late_info
+    assert int(dut.late_info.value.to_unsigned()) == (lane << 48 | time)
+
+    # Error pulses three cycles after the decision, late one after release
+    for name, bit, delay in (("UNRESOLVED", ERR_UNRESOLVED, 3), ("REPLACED", ERR_REPLACED, 3),
+                             ("WINDOW_GAP", ERR_WINDOW_GAP, 3), ("LATE", ERR_LATE, 1)):
+        want = sorted({report.cycle + delay for report in env.model.reports if report.name == name})
+        assert env.err_cycles.get(bit, []) == want, f"ERR {name} cycles differ"
+
+
+@cocotb.test()
+async def test_same_time_groups(dut):
+    """Four operations on one XY line at one sample all play, with no late event."""
+    env = await new_env(dut)
+    cycle = 200
+    time = 4 * cycle + 1
+    # Line 2 drives qubits 8 to 11
+    env.results[8] = result(3, 1)
+    env.results[9] = result(3, 1)
+    env.results[10] = result(3, 0)
+    for tone in range(4):
+        env.queue(phase(1, time, 1 << tone, 0x1000 * (tone + 1)))
+        env.queue(pulse(1, time, 1 << tone, start=tone))
+    # An own-qubit conditional split by sequence number, and a second phase
+    # and pulse pair on another line
+    env.queue(pulse(2, time, 0b0011, cond_en=1, cond_own=1, cond_pol=1, cond_seq=3, start=7))
+    env.queue(pulse(2, time, 0b0100, cond_en=1, cond_own=1, cond_pol=0, cond_seq=3, start=8))
+    env.queue(phase(2, time + 2, 0b0111, 0x0100))
+    await env.drain()
+    env.check_clean()
+    presented = env.presented[cycle - 8]
+    assert sorted(presented.tone_pulse) == [4, 5, 6, 7, 8, 9, 10]
+    assert sorted(presented.tone_phase) == [4, 5, 6, 7, 8, 9, 10]
+    assert presented.tone_phase[5] == [0, 0x2000, 0, 0]
+    assert presented.tone_phase[8] == [0, 0, 0, 0x0100]
+    assert [presented.tone_pulse[tone].start for tone in (8, 9, 10)] == [7, 7, 8]
+    assert env.model.late_count == [0] * NUM_LANES
+    assert env.model.unresolved_count == [0] * NUM_LANES
+    await env.check_counts()
+
+
+@cocotb.test()
+async def test_late_and_out_of_order(dut):
+    """Late by time and by order are muted and counted; the boundary is C - 12."""
+    env = await new_env(dut)
+    await env.run(20)
+    now = env.cycle
+    # Writes land in cycle now + 1 and release three cycles later: C = now + 16
+    # releases at C - 12 (on time), C = now + 15 at C - 11 (late)
+    env.queue(pulse(0, 4 * (now + 16), 1))
+    env.queue(pulse(3, 4 * (now + 15), 1))
+    env.queue(phase(4, 4 * (now + 40), 1))
+    env.queue(phase(4, 4 * (now + 40) - 1, 2))
+    env.queue(pulse(4, 4 * (now + 41), 4))
+    env.queue(pulse(7, 4 * (now - 5), 1))
+    await env.drain()
+    env.check_clean()
+    assert env.model.late_count[0] == 0
+    assert env.model.late_count[3] == 1
+    assert env.model.late_count[4] == 1
+    assert env.model.late_count[7] == 1
+    assert 0 in env.presented[now + 16 - 8].tone_pulse
+    assert all(12 not in inputs.tone_pulse for inputs in env.presented.values())
+    assert sorted(env.presented[now + 40 - 8].tone_phase) == [16]
+    await env.check_counts()
+    late_info = int(dut.late_info.value.to_unsigned())
+    assert late_info == (3 << 48 | 4 * (now + 15)), f"LATE_INFO {late_info:x}"
+
+
+@cocotb.test()
+async def test_full_queue_backpressure(dut):
+    """A queue holds 32 entries, stalls the writer and loses nothing."""
+    env = await new_env(dut)
+    env.write_chance = 1.0
+    await env.run(4)
+    now = env.cycle
+    for index in range(48):
+        env.queue(pulse(4, 4 * (now + 150) + 8 * index, 1 << (index % 8), start=index))
+    ready_low = None
+    for _ in range(60):
+        if ready_low is None and not int(dut.s_q_ready.value.to_unsigned()) >> 4 & 1:
+            ready_low = env.cycle
+            held = len(env.model.queues[4])
+        await env.step()
+    assert ready_low is not None, "queue never became full"
+    assert held == 32, f"ready dropped with {held} entries held"
+    await env.drain()
+    env.check_clean()
+    starts = [item.start for _, inputs in sorted(env.presented.items())
+              for _, item in sorted(inputs.tone_pulse.items())]
+    assert starts == list(range(48)), f"entries lost or reordered: {starts}"
+    assert env.model.late_count == [0] * NUM_LANES
+
+
+@cocotb.test()
+async def test_condition_deadline(dut):
+    """A result seen at C - 10 is used; one seen at C - 9 leaves the event unresolved."""
+    env = await new_env(dut)
+    await env.run(4)
+    now = env.cycle
+    on_time = now + 60
+    too_late = now + 100
+
+    def results(env, cycle):
+        env.results[5] = result(1, 1) if cycle >= on_time - 10 else 0
+        if cycle >= too_late - 9:
+            env.results[5] = result(2, 1)
+        env.results[6] = result(1, 1) if cycle >= on_time - 10 else 0
+
+    env.results_hook = results
+    env.queue(pulse(0, 4 * on_time, 1, cond_en=1, cond_qubit=5, cond_pol=1, cond_seq=1))
+    env.queue(pulse(1, 4 * on_time, 0b0110, cond_en=1, cond_own=1, cond_pol=1, cond_seq=1))
+    env.queue(pulse(0, 4 * too_late, 1, cond_en=1, cond_qubit=5, cond_pol=1, cond_seq=2))
+    env.queue(phase(1, 4 * too_late, 0b0010, cond_en=1, cond_own=1, cond_pol=1, cond_seq=2))
+    await env.drain()
+    env.check_clean()
+    assert 0 in env.presented[on_time - 8].tone_pulse
+    assert sorted(env.presented[on_time - 8].tone_pulse) == [0, 5, 6]
+    assert too_late - 8 not in env.presented
+    assert env.model.unresolved_count[0] == 1 and env.model.unresolved_count[1] == 1
+    await env.check_counts()
+
+
+def restart(env):
+    """Follow the timebase after cycles run outside the model."""
+    env.model = Timeline(write_latency=WRITE_LATENCY)
+    env.cycle = None
+
+
+async def sync_edge(env, epoch, armed=1, drained=1):
+    dut = env.dut
+    dut.epoch.value = epoch
+    dut.sync_arm.value = armed
+    dut.drained.value = drained
+    dut.sync_in.value = 1
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    dut.sync_in.value = 0
+    timebases = []
+    pulses = []
+    for _ in range(4):
+        timebases.append(int(dut.timebase.value.to_unsigned()))
+        pulses.append((int(dut.sync_clear_pulse.value), int(dut.sync_done_pulse.value), int(dut.err_set.value.to_unsigned())))
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ns")
+    return timebases, pulses
+
+
+@cocotb.test()
+async def test_sync(dut):
+    """SYNC loads the epoch when idle, is ignored when not drained or not armed."""
+    env = await new_env(dut)
+    env.check = False
+    await env.run(10)
+    before = int(dut.timebase.value.to_unsigned())
+
+    # Idle and armed: epoch in the second cycle after the pin went high
+    timebases, pulses = await sync_edge(env, 0x123456789A8 | 3)
+    assert timebases[0] == before + 4, "sync_in sampled in the wrong cycle"
+    assert timebases[1] == 0x123456789A8, f"timebase {timebases[1]:x}"
+    assert timebases[2] == 0x123456789AC
+    assert [pulse[0] for pulse in pulses] == [0, 1, 0, 0]
+    assert [pulse[1] for pulse in pulses] == [0, 1, 0, 0]
+    assert pulses[1][2] >> ERR_SYNC_DONE & 1
+
+    # Not drained: ignored and reported, timebase runs on
+    timebases, pulses = await sync_edge(env, 0x40, drained=0)
+    assert timebases[1] == timebases[0] + 4
+    assert not any(pulse[0] for pulse in pulses)
+    assert pulses[1][2] >> ERR_SYNC_IGNORED & 1
+
+    # Not armed: nothing at all
+    timebases, pulses = await sync_edge(env, 0x40, armed=0)
+    assert timebases[1] == timebases[0] + 4
+    assert not any(pulse[0] or pulse[2] for pulse in pulses)
+
+    # Back to a lower epoch: the next event is not judged against the last
+    # time released before the SYNC
+    restart(env)
+    now = int(dut.timebase.value.to_unsigned()) >> 2
+    env.queue(pulse(0, 4 * (now + 40), 1))
+    await env.run(60)
+    timebases, pulses = await sync_edge(env, 0x400)
+    assert timebases[1] == 0x400
+    restart(env)
+    now = int(dut.timebase.value.to_unsigned()) >> 2
+    env.queue(pulse(0, 4 * (now + 40), 1))
+    seen = await watch(env, 60)
+    assert sorted(seen) == [now + 32] and 0 in seen[now + 32].tone_pulse
+    counts = await env.lane_counts()
+    assert counts[0] == (0, 0), f"LANE_CNT[0] {counts[0]}"
+
+
+@cocotb.test()
+async def test_sync_with_events_pending(dut):
+    """With events queued the block is not drained: SYNC is ignored and every event still plays."""
+    env = await new_env(dut)
+    env.drained_from_empty = True
+    await env.run(4)
+    now = env.cycle
+    for lane in (0, 6, 22):
+        event = window(0, 4 * (now + 60)) if lane == 22 else pulse(lane, 4 * (now + 60), 1)
+        env.queue(event)
+    await env.run(10)
+    dut.sync_arm.value = 1
+    dut.epoch.value = 0x1000000
+    dut.sync_in.value = 1
+    await env.step()
+    dut.sync_in.value = 0
+    await env.drain()
+    env.check_clean()
+    assert env.err_cycles.get(ERR_SYNC_IGNORED), "SYNC with events pending was not reported"
+    assert ERR_SYNC_DONE not in env.err_cycles
+    inputs = env.presented[now + 52]
+    assert 0 in inputs.tone_pulse and 0 in inputs.flux_pulse and 0 in inputs.windows
+    dut.sync_arm.value = 0
+
+
+@cocotb.test()
+async def test_windows_and_markers(dut):
+    """Window gap boundary, minimum length and marker order on a feedline."""
+    env = await new_env(dut)
+    await env.run(4)
+    base = 4 * (env.cycle + 80)
+    # 32 samples from base end at base + 32: a window at base + 48 is clear,
+    # one at base + 47 on another tone follows a window ending at base + 32
+    # on that tone too
+    env.queue(window(0, base, 0b0011, 3))
+    env.queue(window(0, base + 47, 0b0010))
+    env.queue(window(0, base + 48 + 4, 0b0001, win_wstart=9))
+    env.queue(window(1, base + 2, 0b1000_0001, 100))
+    env.queue(marker(1, base + 200))
+    await env.drain()
+    env.check_clean()
+    first = env.presented[(base >> 2) - 8].windows
+    assert {tone: (item.len_m1, item.first, item.mask, item.gap) for tone, item in first.items()} == {
+        0: (31, 1, 3, 0), 1: (31, 0, 3, 0), 8: (100, 1, 0x81, 0), 15: (100, 0, 0x81, 0)}
+    assert env.presented[((base + 47) >> 2) - 8].windows[1].gap == 1
+    assert env.presented[((base + 52) >> 2) - 8].windows[0].gap == 0
+    assert env.presented[((base + 200) >> 2) - 8].markers == {1}
+
+
+async def watch(env, cycles):
+    """Run without the model and collect what the lanes are shown, by cycle."""
+    seen = {}
+    for _ in range(cycles):
+        await env.step()
+        cycle = int(env.dut.timebase.value.to_unsigned()) >> 2
+        inputs = env.read_lanes(cycle)
+        if not inputs.empty():
+            seen[cycle] = inputs
+    return seen
+
+
+@cocotb.test()
+async def test_marker_waits_for_earlier_windows(dut):
+    """A marker timed before an earlier window still reaches the lane with that window.
+
+    A shot closes only after the windows written before its marker, so the
+    marker leaves with the last of them. Expected cycles come from that rule.
+    """
+    env = await new_env(dut)
+    env.check = False
+    await env.run(4)
+    now = env.cycle
+    env.queue(window(0, 4 * (now + 60) + 1, 0b1))
+    env.queue(marker(0, 4 * (now + 50)))
+    env.queue(window(0, 4 * (now + 60) + 2, 0b10))
+    seen = await watch(env, 80)
+    assert sorted(seen) == [now + 52]
+    assert seen[now + 52].markers == {0}
+    assert sorted(seen[now + 52].windows) == [0, 1]
+
+
+@cocotb.test()
+async def test_markers_in_a_row(dut):
+    """Two shot markers of one time reach the lane in consecutive cycles, one each."""
+    env = await new_env(dut)
+    env.check = False
+    await env.run(4)
+    now = env.cycle
+    env.queue(window(1, 4 * (now + 60), 0b1))
+    env.queue(marker(1, 4 * (now + 60)))
+    env.queue(marker(1, 4 * (now + 60)))
+    seen = await watch(env, 80)
+    assert sorted(seen) == [now + 52, now + 53]
+    assert seen[now + 52].markers == {1} and sorted(seen[now + 52].windows) == [8]
+    assert seen[now + 53].markers == {1} and not seen[now + 53].windows
+
+
+@cocotb.test()
+async def test_two_windows_on_one_tone(dut):
+    """The second of two windows on one tone in one cycle follows a cycle later, gap-muted."""
+    env = await new_env(dut)
+    env.check = False
+    await env.run(4)
+    now = env.cycle
+    env.queue(window(1, 4 * (now + 60), 0b11))
+    env.queue(window(1, 4 * (now + 60) + 3, 0b10, 40))
+    seen = await watch(env, 80)
+    assert sorted(seen) == [now + 52, now + 53]
+    assert sorted(seen[now + 52].windows) == [8, 9]
+    second = seen[now + 53].windows
+    assert sorted(second) == [9] and second[9].gap == 1 and second[9].len_m1 == 40
+
+
+@cocotb.test()
+async def test_core_reset_in_traffic(dut):
+    """A core reset in traffic clears queues and arm stages and keeps the timebase and counters."""
+    env = await new_env(dut, seed=5)
+    streams = RandomStreams(env)
+    env.results_hook = streams
+    await env.run(300)
+
+    # Core reset for three cycles; the model runs the first of them, whose
+    # outputs still come from before the reset
+    reset_cycle = env.cycle + 1
+    dut.core_rst_n.value = 0
+    await env.step()
+    env.check_clean()
+    dut.s_q_valid.value = 0
+    timebase = int(dut.timebase.value.to_unsigned())
+    for _ in range(2):
+        assert int(dut.s_q_ready.value.to_unsigned()) == 0, "queue ready during a core reset"
+        assert int(dut.lane_wake.value.to_unsigned()) == 0, "lane inputs during a core reset"
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ns")
+    assert int(dut.timebase.value.to_unsigned()) == timebase + 8, "timebase disturbed by the core reset"
+    dut.core_rst_n.value = 1
+    assert int(dut.s_q_ready.value.to_unsigned()) == 0, "queues ready in the first cycle after a core reset"
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    assert int(dut.s_q_ready.value.to_unsigned()) == (1 << NUM_LANES) - 1
+    assert int(dut.timeline_empty.value) == 1
+
+    # Late events count at release; unresolved ones reach the counter two
+    # cycles after their decision, so those decided in the last two cycles
+    # before the reset are cancelled with it
+    late = [0] * NUM_LANES
+    unresolved = [0] * NUM_LANES
+    for report in env.model.reports:
+        if report.name == "LATE" and report.cycle <= reset_cycle:
+            late[report.lane] += 1
+        if report.name == "UNRESOLVED" and report.cycle <= reset_cycle - 2:
+            unresolved[report.lane] += 1
+    assert sum(late) > 0 and sum(unresolved) > 0
+
+    # Nothing from before the reset plays; new events do, and the counters
+    # carry on from their old values
+    fresh = TimelineEnv(dut, seed=6)
+    fresh.model.late_count = late
+    fresh.model.unresolved_count = unresolved
+    now = int(dut.timebase.value.to_unsigned()) >> 2
+    fresh.queue(pulse(0, 4 * (now + 40), 1))
+    fresh.queue(pulse(8, 4 * now, 1))
+    await fresh.drain()
+    fresh.check_clean()
+    assert 0 in fresh.presented[now + 32].tone_pulse
+    await fresh.check_counts()
+
+
+@cocotb.test()
+async def test_rst_n_in_traffic(dut):
+    """rst_n in traffic clears everything, and the register bus answers in the first cycle after it."""
+    env = await new_env(dut, seed=7)
+    env.results_hook = RandomStreams(env)
+    await env.run(250)
+    assert sum(env.model.late_count) > 0
+    assert int(dut.late_info.value.to_unsigned()) != 0
+
+    dut.rst_n.value = 0
+    dut.s_q_valid.value = 0
+    for _ in range(2):
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        assert int(dut.s_q_ready.value.to_unsigned()) == 0, "queue ready during rst_n"
+        assert int(dut.lane_wake.value.to_unsigned()) == 0, "lane inputs during rst_n"
+    dut.rst_n.value = 1
+
+    # First cycle after rst_n: timebase zero, a LANE_CNT read goes out now
+    assert int(dut.timebase.value.to_unsigned()) == 0
+    assert int(dut.late_info.value.to_unsigned()) == 0
+    assert int(dut.timeline_empty.value) == 1
+    dut.rb_addr.value = 0x100 + 8 * 3
+    dut.rb_tl_req.value = 1
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    dut.rb_tl_req.value = 0
+    assert int(dut.rb_tl_ack.value) == 1 and int(dut.rb_tl_rdata.value.to_unsigned()) == 0
+    assert int(dut.timebase.value.to_unsigned()) == 4
+
+    fresh = TimelineEnv(dut, seed=8)
+    fresh.queue(pulse(3, 4 * 60, 0b1000))
+    fresh.queue(pulse(3, 4 * 7, 0b0001))
+    await fresh.drain()
+    fresh.check_clean()
+    assert 15 in fresh.presented[52].tone_pulse
+    await fresh.check_counts()
+
+
+@cocotb.test()
+async def test_late_info_clear(dut):
+    """LATE_INFO keeps the first late event until late_clear re-arms it."""
+    env = await new_env(dut)
+    env.check = False
+    await env.run(4)
+    now = env.cycle
+    env.queue(pulse(2, 4 * (now + 5) + 1, 1))
+    env.queue(pulse(9, 4 * (now + 6) + 2, 1))
+    await env.run(40)
+    assert int(dut.late_info.value.to_unsigned()) == (2 << 48 | 4 * (now + 5) + 1)
+    dut.late_clear.value = 1
+    await env.step()
+    dut.late_clear.value = 0
+    now = env.cycle
+    env.queue(pulse(20, 4 * now, 1))
+    await env.run(20)
+    assert int(dut.late_info.value.to_unsigned()) == (20 << 48 | 4 * now)

@@ -1,0 +1,165 @@
+`include "rqc_defs.vh"
+
+// One per-line event queue with its release decision
+//
+// Entries sit in a 32-deep RAM and flow through a fetch register into a head
+// register, so we can release one entry a cycle. Every cycle we recompute the
+// head's distance to its cycle C from the absolute time, clamped to a few
+// bits, and release it into the arm stage once it is at most 20 cycles ahead.
+// At release we judge lateness and hand on how long it waits before leaving.
+module rqc_event_queue (
+    input  wire                    clk,
+    input  wire                    core_rst_n,
+    input  wire                    sync_clear,
+    input  wire                    s_valid,
+    input  wire [`RQC_ENTRY_W-1:0] s_entry,
+    output wire                    s_ready,
+    input  wire [ `RQC_TIME_W-3:0] now_cycle,
+    input  wire                    arm_room,
+    output wire                    rel_valid,
+    output wire [`RQC_ENTRY_W-1:0] rel_entry,
+    output wire [             3:0] rel_wait,
+    output wire                    rel_late,
+    output wire                    idle_next
+);
+
+  localparam DEPTH = `RQC_QUEUE_DEPTH;
+  localparam PTR_W = $clog2(DEPTH);
+  localparam COUNT_W = PTR_W + 1;
+  localparam CYCLE_W = `RQC_TIME_W - 2;
+  localparam DELTA_W = 5;
+  localparam TIME_LSB = `RQC_PAYLOAD_W;
+
+  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH;
+  localparam [DELTA_W-1:0] RELEASE_LEAD = `RQC_RELEASE_LEAD;
+  localparam [DELTA_W-1:0] MIN_LEAD = `RQC_MIN_LEAD;
+  localparam [DELTA_W-1:0] WAIT_BIAS = `RQC_ENTRY_LEAD + 1;
+
+  // RAM pointers and counts
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [COUNT_W-1:0] ram_count_reg;
+  reg [COUNT_W-1:0] occupancy_reg;
+  reg ready_reg;
+
+  // Fetch and head stages
+  reg fetch_valid_reg;
+  reg head_valid_reg;
+  reg [`RQC_ENTRY_W-1:0] head_entry_reg;
+  reg [DELTA_W-1:0] head_delta_reg;
+  reg head_near_reg;
+  reg head_order_late_reg;
+  reg [`RQC_TIME_W-1:0] prev_time_reg;
+
+  wire [`RQC_ENTRY_W-1:0] fetch_entry;
+
+  wire release_head = head_valid_reg & head_near_reg & arm_room;
+  wire head_load = fetch_valid_reg & (~head_valid_reg | release_head);
+  wire ram_read = (ram_count_reg != {COUNT_W{1'b0}}) & (~fetch_valid_reg | head_load);
+
+  wire [`RQC_TIME_W-1:0] head_time = head_entry_reg[`RQC_ENTRY_W-1:TIME_LSB];
+  wire [`RQC_TIME_W-1:0] fetch_time = fetch_entry[`RQC_ENTRY_W-1:TIME_LSB];
+  wire head_is_marker = head_entry_reg[`RQC_EV_TYPE] == `RQC_EV_MARKER;
+
+  wire [COUNT_W-1:0] ram_count_next = ram_count_reg + {{PTR_W{1'b0}}, s_valid} -
+                                      {{PTR_W{1'b0}}, ram_read};
+  wire [COUNT_W-1:0] occupancy_next = occupancy_reg + {{PTR_W{1'b0}}, s_valid} -
+                                      {{PTR_W{1'b0}}, release_head};
+
+  // Storage
+  rqc_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(`RQC_ENTRY_W)
+  ) u_ram (
+      .clk    (clk),
+      .rd_en  (ram_read),
+      .rd_addr(rd_ptr_reg),
+      .rd_data(fetch_entry),
+      .wr_en  (s_valid),
+      .wr_addr(wr_ptr_reg),
+      .wr_data(s_entry)
+  );
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      wr_ptr_reg    <= {PTR_W{1'b0}};
+      rd_ptr_reg    <= {PTR_W{1'b0}};
+      ram_count_reg <= {COUNT_W{1'b0}};
+      occupancy_reg <= {COUNT_W{1'b0}};
+      ready_reg     <= 1'b0;
+    end else begin
+      if (s_valid) begin
+        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      end
+      if (ram_read) begin
+        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      end
+      ram_count_reg <= ram_count_next;
+      occupancy_reg <= occupancy_next;
+      ready_reg     <= occupancy_next != FULL_COUNT;
+    end
+  end
+
+  // Distance of the head to its cycle, seen from the next cycle
+  // We subtract from the entry that will be head next cycle, so the clamped
+  // distance is ready at the head without a wide compare in the release path.
+  wire [CYCLE_W-1:0] next_head_cycle = head_load ? fetch_time[`RQC_TIME_W-1:2] :
+                                                   head_time[`RQC_TIME_W-1:2];
+  wire [CYCLE_W-1:0] distance = next_head_cycle + ~now_cycle;
+  wire distance_past = distance[CYCLE_W-1];
+  wire distance_far = |distance[CYCLE_W-2:DELTA_W];
+  wire [DELTA_W-1:0] delta_next = distance_past ? {DELTA_W{1'b0}} :
+                                  distance_far  ? {DELTA_W{1'b1}} :
+                                                  distance[DELTA_W-1:0];
+  wire near_next = distance_past | (~distance_far & (distance[DELTA_W-1:0] <= RELEASE_LEAD));
+
+  // Order check against the event released just before
+  // A SYNC may move the timebase back, so it forgets the last time. It is
+  // only honoured with every queue empty.
+  wire [`RQC_TIME_W-1:0] before_time = head_valid_reg ? head_time : prev_time_reg;
+  wire order_late_next = fetch_time < before_time;
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      fetch_valid_reg     <= 1'b0;
+      head_valid_reg      <= 1'b0;
+      head_delta_reg      <= {DELTA_W{1'b0}};
+      head_near_reg       <= 1'b0;
+      head_order_late_reg <= 1'b0;
+      prev_time_reg       <= {`RQC_TIME_W{1'b0}};
+    end else begin
+      fetch_valid_reg <= ram_read | (fetch_valid_reg & ~head_load);
+      head_valid_reg  <= head_load | (head_valid_reg & ~release_head);
+      head_delta_reg  <= delta_next;
+      head_near_reg   <= near_next;
+      if (head_load) begin
+        head_order_late_reg <= order_late_next;
+      end
+      if (release_head) begin
+        prev_time_reg <= head_time;
+      end else if (sync_clear) begin
+        prev_time_reg <= {`RQC_TIME_W{1'b0}};
+      end
+    end
+  end
+
+  // Head payload is data and needs no reset
+  always @(posedge clk) begin
+    if (head_load) begin
+      head_entry_reg <= fetch_entry;
+    end
+  end
+
+  // Release
+  wire time_late = head_delta_reg < MIN_LEAD;
+
+  assign rel_valid = release_head;
+  assign rel_entry = head_entry_reg;
+  // At release the distance is at most the release lead, so four bits hold
+  // the wait
+  assign rel_wait  = (head_delta_reg > WAIT_BIAS) ? head_delta_reg[3:0] - WAIT_BIAS[3:0] : 4'd0;
+  assign rel_late  = (time_late | head_order_late_reg) & ~head_is_marker;
+  assign s_ready   = ready_reg;
+  assign idle_next = occupancy_next == {COUNT_W{1'b0}};
+
+endmodule

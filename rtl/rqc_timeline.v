@@ -1,0 +1,475 @@
+`include "rqc_defs.vh"
+
+// Timebase, event queues and arm stages of all 24 lanes
+//
+// Each lane has a queue that releases into its arm stage up to 20 cycles
+// ahead, an arm stage that decides conditions in cycle C - 10, and a merge
+// stage that presents the lane inputs in cycle C - 8. Around them we keep the
+// timebase, the per-lane late and unresolved counters, LATE_INFO and the
+// error events.
+module rqc_timeline (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   core_rst_n,
+    // Queues
+    input  wire [             `RQC_NUM_LANES-1:0] s_q_valid,
+    input  wire [`RQC_NUM_LANES*`RQC_ENTRY_W-1:0] s_q_entry,
+    output wire [             `RQC_NUM_LANES-1:0] s_q_ready,
+    // Time
+    input  wire                                   sync_in,
+    input  wire                                   sync_arm,
+    input  wire [                `RQC_TIME_W-1:0] epoch,
+    input  wire                                   drained,
+    output wire [                `RQC_TIME_W-1:0] timebase,
+    output wire                                   sync_clear_pulse,
+    output wire                                   sync_done_pulse,
+    // Results
+    input  wire [         `RQC_NUM_QUBITS*16-1:0] result_reg,
+    // Tone lanes, by global tone
+    output wire [             `RQC_NUM_TONES-1:0] tone_pulse_valid,
+    output wire [           `RQC_NUM_TONES*2-1:0] tone_pulse_pos,
+    output wire [          `RQC_NUM_TONES*11-1:0] tone_pulse_start,
+    output wire [          `RQC_NUM_TONES*12-1:0] tone_pulse_len,
+    output wire [          `RQC_NUM_TONES*16-1:0] tone_pulse_amp,
+    output wire [          `RQC_NUM_TONES*12-1:0] tone_pulse_flat,
+    output wire [             `RQC_NUM_TONES-1:0] tone_phase_valid,
+    output wire [          `RQC_NUM_TONES*64-1:0] tone_phase_inc,
+    // Flux lanes
+    output wire [              `RQC_NUM_FLUX-1:0] flux_pulse_valid,
+    output wire [            `RQC_NUM_FLUX*2-1:0] flux_pulse_pos,
+    output wire [           `RQC_NUM_FLUX*11-1:0] flux_pulse_start,
+    output wire [           `RQC_NUM_FLUX*12-1:0] flux_pulse_len,
+    output wire [           `RQC_NUM_FLUX*16-1:0] flux_pulse_amp,
+    output wire [           `RQC_NUM_FLUX*12-1:0] flux_pulse_flat,
+    // Acquisition lanes, by readout tone
+    output wire [            `RQC_NUM_QUBITS-1:0] win_valid,
+    output wire [          `RQC_NUM_QUBITS*2-1:0] win_pos,
+    output wire [         `RQC_NUM_QUBITS*12-1:0] win_len,
+    output wire [         `RQC_NUM_QUBITS*10-1:0] win_wstart,
+    output wire [            `RQC_NUM_QUBITS-1:0] win_late,
+    output wire [            `RQC_NUM_QUBITS-1:0] win_gap,
+    output wire [            `RQC_NUM_QUBITS-1:0] win_first,
+    output wire [          `RQC_NUM_QUBITS*8-1:0] win_mask,
+    output wire [            `RQC_NUM_QUBITS-1:0] win_credit,
+    output wire [         `RQC_NUM_ACQ_LINES-1:0] marker_valid,
+    // Power and status
+    output wire [             `RQC_NUM_LANES-1:0] lane_wake,
+    output wire [             `RQC_NUM_LANES-1:0] lane_start,
+    output wire                                   timeline_empty,
+    output wire [                           52:0] late_info,
+    input  wire                                   late_clear,
+    // Register bus
+    input  wire                                   rb_tl_req,
+    input  wire [            `RQC_AXI_ADDR_W-1:0] rb_addr,
+    output wire                                   rb_tl_ack,
+    output wire [                           63:0] rb_tl_rdata,
+    // Events
+    output wire [                 `RQC_ERR_W-1:0] err_set,
+    output wire                                   err_info_pulse,
+    output wire [                           12:0] err_info
+);
+
+  localparam LANES = `RQC_NUM_LANES;
+  localparam CYCLE_W = `RQC_TIME_W - 2;
+  localparam TIME_LSB = `RQC_PAYLOAD_W;
+  localparam LANE_W = 5;
+  localparam SLOTS = `RQC_ARM_DEPTH;
+  localparam CLASS_W = `RQC_TL_CLASS_W;
+  localparam PAYLOAD_W = `RQC_TL_PAYLOAD_W;
+
+  wire core_clear_n = rst_n & core_rst_n;
+
+  // Timebase
+  wire sync_ignored_pulse;
+
+  rqc_timebase u_timebase (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sync_in           (sync_in),
+      .sync_arm          (sync_arm),
+      .epoch             (epoch),
+      .drained           (drained),
+      .timebase          (timebase),
+      .sync_clear_pulse  (sync_clear_pulse),
+      .sync_done_pulse   (sync_done_pulse),
+      .sync_ignored_pulse(sync_ignored_pulse)
+  );
+
+  wire [CYCLE_W-1:0] now_cycle = timebase[`RQC_TIME_W-1:2];
+
+  // Per-lane results
+  wire [LANES-1:0] queue_idle;
+  wire [LANES-1:0] arm_idle;
+  wire [LANES-1:0] late_event;
+  wire [`RQC_TIME_W*LANES-1:0] late_time;
+  wire [4*LANES-1:0] unresolved_count;
+  wire [4*LANES-1:0] unresolved_qubit;
+  wire [LANES-1:0] replaced_event;
+  wire [4*LANES-1:0] replaced_qubit;
+  wire [LANES-1:0] gap_event;
+  wire [4*LANES-1:0] gap_qubit;
+
+  genvar n;
+  generate
+    for (n = 0; n < LANES; n = n + 1) begin : g_lane
+
+      localparam IS_XY = n < `RQC_LANE_RO0;
+      localparam IS_RO = (n >= `RQC_LANE_RO0) && (n < `RQC_LANE_FLUX0);
+      localparam IS_FLUX = (n >= `RQC_LANE_FLUX0) && (n < `RQC_LANE_ACQ0);
+      localparam TONES = IS_XY ? `RQC_XY_TONES : IS_FLUX ? 1 : `RQC_RO_TONES;
+      localparam KIND = IS_FLUX ? 1 : (IS_XY || IS_RO) ? 0 : 2;
+      localparam QUBIT_BASE = IS_XY ? `RQC_XY_TONES * n :
+                              IS_RO ? `RQC_RO_TONES * (n - `RQC_LANE_RO0) :
+                              IS_FLUX ? n - `RQC_LANE_FLUX0 :
+                                        `RQC_RO_TONES * (n - `RQC_LANE_ACQ0);
+      localparam [3:0] QUBIT_FIRST = QUBIT_BASE[3:0];
+
+      // Queue
+      wire                    rel_valid;
+      wire [`RQC_ENTRY_W-1:0] rel_entry;
+      wire [             3:0] rel_wait;
+      wire                    rel_late;
+      wire                    arm_room;
+
+      rqc_event_queue u_queue (
+          .clk       (clk),
+          .core_rst_n(core_clear_n),
+          .sync_clear(sync_clear_pulse),
+          .s_valid   (s_q_valid[n]),
+          .s_entry   (s_q_entry[n*`RQC_ENTRY_W+:`RQC_ENTRY_W]),
+          .s_ready   (s_q_ready[n]),
+          .now_cycle (now_cycle),
+          .arm_room  (arm_room),
+          .rel_valid (rel_valid),
+          .rel_entry (rel_entry),
+          .rel_wait  (rel_wait),
+          .rel_late  (rel_late),
+          .idle_next (queue_idle[n])
+      );
+
+      assign late_event[n] = rel_valid & rel_late;
+      assign late_time[n*`RQC_TIME_W+:`RQC_TIME_W] = rel_entry[`RQC_ENTRY_W-1:TIME_LSB];
+
+      // Arm stage
+      wire [  SLOTS*CLASS_W-1:0] grp_class;
+      wire [    SLOTS*TONES-1:0] grp_pass;
+      wire [        SLOTS*2-1:0] grp_pos;
+      wire [SLOTS*PAYLOAD_W-1:0] grp_payload;
+      wire [                3:0] grp_unresolved_count;
+      wire [                3:0] grp_unresolved_qubit;
+
+      rqc_arm_stage #(
+          .TONES     (TONES),
+          .KIND      (KIND),
+          .QUBIT_BASE(QUBIT_BASE)
+      ) u_arm (
+          .clk                 (clk),
+          .core_rst_n          (core_clear_n),
+          .rel_valid           (rel_valid),
+          .rel_payload         (rel_entry[`RQC_PAYLOAD_W-1:0]),
+          .rel_pos             (rel_entry[TIME_LSB+1:TIME_LSB]),
+          .rel_wait            (rel_wait),
+          .rel_late            (rel_late),
+          .arm_room            (arm_room),
+          .result_reg          (result_reg),
+          .grp_class           (grp_class),
+          .grp_pass            (grp_pass),
+          .grp_pos             (grp_pos),
+          .grp_payload         (grp_payload),
+          .grp_unresolved_count(grp_unresolved_count),
+          .grp_unresolved_qubit(grp_unresolved_qubit),
+          .idle_next           (arm_idle[n])
+      );
+
+      // Wake and start flags, registered with the lane inputs
+      reg     presents;
+      reg     starts;
+      reg     lane_wake_reg;
+      reg     lane_start_reg;
+      integer g;
+      always @(*) begin
+        presents = 1'b0;
+        starts   = 1'b0;
+        for (g = 0; g < SLOTS; g = g + 1) begin
+          case (grp_class[g*CLASS_W+:CLASS_W])
+            `RQC_TL_CLASS_PULSE: begin
+              presents = presents | (|grp_pass[g*TONES+:TONES]);
+              starts   = starts | (|grp_pass[g*TONES+:TONES]);
+            end
+            `RQC_TL_CLASS_PHASE: presents = presents | (|grp_pass[g*TONES+:TONES]);
+            `RQC_TL_CLASS_WINDOW, `RQC_TL_CLASS_LATE_WIN: begin
+              presents = presents | (|grp_pass[g*TONES+:TONES]);
+              starts   = starts | (|grp_pass[g*TONES+:TONES]);
+            end
+            `RQC_TL_CLASS_MARKER: presents = 1'b1;
+            default: ;
+          endcase
+        end
+      end
+
+      // Unresolved events, one cycle on to line up with the merge outputs
+      reg [3:0] unresolved_count_reg;
+      reg [3:0] unresolved_qubit_reg;
+
+      always @(posedge clk) begin
+        if (!core_clear_n) begin
+          lane_wake_reg        <= 1'b0;
+          lane_start_reg       <= 1'b0;
+          unresolved_count_reg <= 4'd0;
+          unresolved_qubit_reg <= 4'd0;
+        end else begin
+          lane_wake_reg        <= presents;
+          lane_start_reg       <= starts;
+          unresolved_count_reg <= grp_unresolved_count;
+          unresolved_qubit_reg <= grp_unresolved_qubit;
+        end
+      end
+
+      assign lane_wake[n]             = lane_wake_reg;
+      assign lane_start[n]            = lane_start_reg;
+      assign unresolved_count[n*4+:4] = unresolved_count_reg;
+      assign unresolved_qubit[n*4+:4] = unresolved_qubit_reg;
+
+      // Merge and present
+      if (KIND == 2) begin : g_acq
+
+        wire [2:0] gap_tone;
+
+        rqc_window_merge #(
+            .TONES(TONES)
+        ) u_window (
+            .clk         (clk),
+            .core_rst_n  (core_clear_n),
+            .grp_class   (grp_class),
+            .grp_pass    (grp_pass),
+            .grp_pos     (grp_pos),
+            .grp_payload (grp_payload),
+            .win_valid   (win_valid[QUBIT_BASE+:TONES]),
+            .win_pos     (win_pos[QUBIT_BASE*2+:TONES*2]),
+            .win_len     (win_len[QUBIT_BASE*12+:TONES*12]),
+            .win_wstart  (win_wstart[QUBIT_BASE*10+:TONES*10]),
+            .win_late    (win_late[QUBIT_BASE+:TONES]),
+            .win_gap     (win_gap[QUBIT_BASE+:TONES]),
+            .win_first   (win_first[QUBIT_BASE+:TONES]),
+            .win_mask    (win_mask[QUBIT_BASE*8+:TONES*8]),
+            .win_credit  (win_credit[QUBIT_BASE+:TONES]),
+            .marker_valid(marker_valid[n-`RQC_LANE_ACQ0]),
+            .gap_pulse   (gap_event[n]),
+            .gap_tone    (gap_tone)
+        );
+
+        assign gap_qubit[n*4+:4] = QUBIT_FIRST + {1'b0, gap_tone};
+        assign replaced_event[n] = 1'b0;
+        assign replaced_qubit[n*4+:4] = 4'd0;
+
+      end else begin : g_pulse
+
+        wire [2:0] replaced_tone;
+
+        if (KIND == 1) begin : g_flux
+
+          localparam CHANNEL = n - `RQC_LANE_FLUX0;
+
+          rqc_pulse_merge #(
+              .TONES(1)
+          ) u_pulse (
+              .clk           (clk),
+              .core_rst_n    (core_clear_n),
+              .grp_class     (grp_class),
+              .grp_pass      (grp_pass),
+              .grp_pos       (grp_pos),
+              .grp_payload   (grp_payload),
+              .pulse_valid   (flux_pulse_valid[CHANNEL]),
+              .pulse_pos     (flux_pulse_pos[CHANNEL*2+:2]),
+              .pulse_start   (flux_pulse_start[CHANNEL*11+:11]),
+              .pulse_len     (flux_pulse_len[CHANNEL*12+:12]),
+              .pulse_amp     (flux_pulse_amp[CHANNEL*16+:16]),
+              .pulse_flat    (flux_pulse_flat[CHANNEL*12+:12]),
+              .replaced_pulse(replaced_event[n]),
+              .replaced_tone (replaced_tone)
+          );
+
+        end else begin : g_tone
+
+          localparam TONE0 = IS_XY ? `RQC_XY_TONES * n :
+                                     `RQC_NUM_QUBITS + `RQC_RO_TONES * (n - `RQC_LANE_RO0);
+
+          rqc_pulse_merge #(
+              .TONES(TONES)
+          ) u_pulse (
+              .clk           (clk),
+              .core_rst_n    (core_clear_n),
+              .grp_class     (grp_class),
+              .grp_pass      (grp_pass),
+              .grp_pos       (grp_pos),
+              .grp_payload   (grp_payload),
+              .pulse_valid   (tone_pulse_valid[TONE0+:TONES]),
+              .pulse_pos     (tone_pulse_pos[TONE0*2+:TONES*2]),
+              .pulse_start   (tone_pulse_start[TONE0*11+:TONES*11]),
+              .pulse_len     (tone_pulse_len[TONE0*12+:TONES*12]),
+              .pulse_amp     (tone_pulse_amp[TONE0*16+:TONES*16]),
+              .pulse_flat    (tone_pulse_flat[TONE0*12+:TONES*12]),
+              .replaced_pulse(replaced_event[n]),
+              .replaced_tone (replaced_tone)
+          );
+
+          rqc_phase_merge #(
+              .TONES(TONES)
+          ) u_phase (
+              .clk        (clk),
+              .core_rst_n (core_clear_n),
+              .grp_class  (grp_class),
+              .grp_pass   (grp_pass),
+              .grp_pos    (grp_pos),
+              .grp_payload(grp_payload),
+              .phase_valid(tone_phase_valid[TONE0+:TONES]),
+              .phase_inc  (tone_phase_inc[TONE0*64+:TONES*64])
+          );
+
+        end
+
+        assign replaced_qubit[n*4+:4] = QUBIT_FIRST + {1'b0, replaced_tone};
+        assign gap_event[n] = 1'b0;
+        assign gap_qubit[n*4+:4] = 4'd0;
+
+      end
+
+    end
+  endgenerate
+
+  // Drain status
+  // The lane registers of this cycle still count, so timeline_empty rises
+  // only once the lanes hold the last event and report busy themselves.
+  reg timeline_empty_reg;
+  always @(posedge clk) begin
+    if (!core_clear_n) begin
+      timeline_empty_reg <= 1'b1;
+    end else begin
+      timeline_empty_reg <= &queue_idle & &arm_idle & ~|lane_wake;
+    end
+  end
+
+  assign timeline_empty = timeline_empty_reg;
+
+  // Late and unresolved counters
+  wire [4*LANES-1:0] late_inc;
+  genvar c;
+  generate
+    for (c = 0; c < LANES; c = c + 1) begin : g_late_inc
+      assign late_inc[c*4+:4] = {3'd0, late_event[c]};
+    end
+  endgenerate
+
+  rqc_lane_counters #(
+      .LANES(LANES),
+      .INC_W(4),
+      .BASE (`RQC_CSR_LANE_CNT)
+  ) u_counters (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .low_inc (late_inc),
+      .high_inc(unresolved_count),
+      .rb_req  (rb_tl_req),
+      .rb_addr (rb_addr),
+      .rb_ack  (rb_tl_ack),
+      .rb_rdata(rb_tl_rdata)
+  );
+
+  // First late event, lowest lane first
+  reg [LANE_W-1:0] late_lane;
+  reg [`RQC_TIME_W-1:0] late_when;
+  integer m;
+  always @(*) begin
+    late_lane = {LANE_W{1'b0}};
+    late_when = {`RQC_TIME_W{1'b0}};
+    for (m = LANES - 1; m >= 0; m = m - 1) begin
+      if (late_event[m]) begin
+        late_lane = m[LANE_W-1:0];
+        late_when = late_time[m*`RQC_TIME_W+:`RQC_TIME_W];
+      end
+    end
+  end
+
+  reg        late_held_reg;
+  reg [52:0] late_info_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_held_reg <= 1'b0;
+      late_info_reg <= 53'd0;
+    end else if (|late_event && (!late_held_reg || late_clear)) begin
+      late_held_reg <= 1'b1;
+      late_info_reg <= {late_lane, late_when};
+    end else if (late_clear) begin
+      late_held_reg <= 1'b0;
+    end
+  end
+
+  assign late_info = late_info_reg;
+
+  // Error info, lowest lane first, then unresolved, replaced, gap
+  reg              info_any;
+  reg [LANE_W-1:0] info_lane;
+  reg [       3:0] info_qubit;
+  always @(*) begin
+    info_any   = 1'b0;
+    info_lane  = {LANE_W{1'b0}};
+    info_qubit = 4'd0;
+    for (m = LANES - 1; m >= 0; m = m - 1) begin
+      if (unresolved_count[m*4+:4] != 4'd0) begin
+        info_any   = 1'b1;
+        info_lane  = m[LANE_W-1:0];
+        info_qubit = unresolved_qubit[m*4+:4];
+      end else if (replaced_event[m]) begin
+        info_any   = 1'b1;
+        info_lane  = m[LANE_W-1:0];
+        info_qubit = replaced_qubit[m*4+:4];
+      end else if (gap_event[m]) begin
+        info_any   = 1'b1;
+        info_lane  = m[LANE_W-1:0];
+        info_qubit = gap_qubit[m*4+:4];
+      end
+    end
+  end
+
+  reg        late_set_reg;
+  reg        unresolved_set_reg;
+  reg        replaced_set_reg;
+  reg        gap_set_reg;
+  reg        info_pulse_reg;
+  reg [12:0] info_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_set_reg       <= 1'b0;
+      unresolved_set_reg <= 1'b0;
+      replaced_set_reg   <= 1'b0;
+      gap_set_reg        <= 1'b0;
+      info_pulse_reg     <= 1'b0;
+      info_reg           <= 13'd0;
+    end else begin
+      late_set_reg       <= |late_event;
+      unresolved_set_reg <= |unresolved_count;
+      replaced_set_reg   <= |replaced_event;
+      gap_set_reg        <= |gap_event;
+      info_pulse_reg     <= info_any;
+      if (info_any) begin
+        info_reg <= {info_lane, 4'd0, info_qubit};
+      end
+    end
+  end
+
+  reg [`RQC_ERR_W-1:0] err_bits;
+  always @(*) begin
+    err_bits                        = {`RQC_ERR_W{1'b0}};
+    err_bits[`RQC_ERR_LATE]         = late_set_reg;
+    err_bits[`RQC_ERR_UNRESOLVED]   = unresolved_set_reg;
+    err_bits[`RQC_ERR_REPLACED]     = replaced_set_reg;
+    err_bits[`RQC_ERR_WINDOW_GAP]   = gap_set_reg;
+    err_bits[`RQC_ERR_SYNC_DONE]    = sync_done_pulse;
+    err_bits[`RQC_ERR_SYNC_IGNORED] = sync_ignored_pulse;
+  end
+
+  assign err_set        = err_bits;
+  assign err_info_pulse = info_pulse_reg;
+  assign err_info       = info_reg;
+
+endmodule
