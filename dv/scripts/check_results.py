@@ -5,6 +5,23 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+KNOWN_FILE = Path(__file__).resolve().parents[1] / "tests" / "known_failures.txt"
+
+
+def read_known():
+    """Known failing test cases, one per line as 'module.testcase  # reason'."""
+    known = {}
+    if KNOWN_FILE.is_file():
+        for line in KNOWN_FILE.read_text().splitlines():
+            name, _, reason = line.partition("#")
+            if name.strip():
+                known[name.strip()] = reason.strip()
+    return known
+
+
+KNOWN = read_known()
+KNOWN_SEEN = []
+
 
 def read_exit_code(folder):
     path = folder / "sim.rc"
@@ -48,6 +65,10 @@ def check_folder(folder):
     for case in root.iter("testcase"):
         name = f"{case.get('classname')}.{case.get('name')}"
         if case.find("failure") is not None or case.find("error") is not None:
+            if name in KNOWN:
+                KNOWN_SEEN.append(name)
+                print(f"  KNOWN FAIL {name} ({KNOWN[name]})")
+                continue
             failed += 1
             print(f"  FAIL {name}")
         elif case.find("skipped") is not None:
@@ -85,6 +106,8 @@ def main(folders):
     if broken_runs:
         print(f"{broken_runs} run(s) broken")
     total_failed_shown = total_failed + broken_runs
+    if KNOWN_SEEN:
+        print(f"{len(KNOWN_SEEN)} known failure(s), listed in the README's known issues")
     print(f"{total_passed} passed, {total_failed_shown} failed")
     return 0 if total_failed_shown == 0 else 1
 

@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants and append them to the mutant table.
+
+Candidate lines are the statements of the unit RTL files. Each line is
+classed as control (conditions, handshakes, states, counters) or datapath,
+the lines are drawn with shuf from a fixed random source, and each drawn line
+gets the first operator of a fixed list that applies to it. Rows already in
+the table are kept; a later draw only adds rows.
+"""
+import argparse
+import csv
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "kind", "operator", "old", "new", "test", "waiver"]
+
+# unit -> (files, test that should catch a fault in it)
+UNITS = {
+    "host_port": ("rqc_host_port rqc_axi_burst rqc_axi_read rqc_axi_write rqc_csr "
+                  "rqc_host_decode rqc_host_fifo rqc_host_lmem rqc_host_mem rqc_host_regbus", "host_port"),
+    "calib_bank": ("rqc_calib_bank rqc_calib_regs rqc_calib_table", "calib_bank"),
+    "classical": ("rqc_classical rqc_alu rqc_decode rqc_regfile rqc_loop_counters", "classical"),
+    "quantum_issue": ("rqc_quantum_issue rqc_issue_fifo rqc_issue_expand rqc_issue_group", "quantum_issue"),
+    "timeline": ("rqc_timeline rqc_timebase rqc_event_queue rqc_arm_stage rqc_lane_counters "
+                 "rqc_tone_merge rqc_window_merge rqc_phase_merge rqc_pulse_merge", "timeline"),
+    "tone_synth": ("rqc_tone_synth rqc_phase_acc rqc_sincos rqc_tone_player rqc_tone_mix rqc_tone_phase",
+                   "tone_synth"),
+    "flux": ("rqc_flux rqc_flux_channel", "flux"),
+    "readout": ("rqc_readout rqc_feedline rqc_acq_tone rqc_acq_sample rqc_discriminator", "readout"),
+    "results": ("rqc_results rqc_record_fifo rqc_record_stage", "results"),
+    "power": ("rqc_power", "power"),
+}
+
+# Fixed operator list, tried in order; the first that matches is applied once
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("land-to-lor", r"&&", "||"),
+    ("lor-to-land", r"\|\|", "&&"),
+    ("ge-to-gt", r">=", ">"),
+    ("lt-to-le", r"(?<![<])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![>-])>(?![>=])", ">="),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~(?!\|)", ""),
+    ("and-to-or", r"(?<![&])&(?![&])", "|"),
+    ("or-to-and", r"(?<![|])\|(?![|])", "&"),
+    ("xor-to-and", r"\^", "&"),
+    ("shift-right-left", r">>>", "<<<"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|busy|en|enable|req|ack|full|empty|count|pending|late|"
+    r"stall|flush|hold|wake|start|done|credit|head|tail|ptr|pointer)\w*\b|\b\w*_(valid|ready|en|req|ack|"
+    r"state|count|busy|full|empty|pending|ptr|stall)\w*\b")
+
+
+def candidate(text):
+    stripped = text.strip()
+    if not stripped or stripped.startswith("//") or stripped.startswith("`"):
+        return False
+    if re.match(r"^(module|endmodule|input|output|inout|wire|reg|integer|localparam|parameter|genvar|"
+                r"begin|end|else|endcase|endgenerate|generate|default:|\)|\(|assert|property|function|"
+                r"endfunction)\b", stripped):
+        return False
+    if re.match(r"^\.\w+\s*\(", stripped):
+        return False
+    return "=" in stripped or stripped.startswith("if") or stripped.startswith("else if")
+
+
+def operator_for(text):
+    code = text.split("//")[0]
+    for name, pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, code):
+            start, end = match.span()
+            new_code = code[:start] + replacement + code[end:]
+            return name, new_code
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed-text", default="roanoke-qcp-mutants")
+    args = parser.parse_args()
+
+    rows = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["old"]) for row in rows}
+
+    pools = {"control": [], "datapath": []}
+    for unit, (modules, test) in UNITS.items():
+        for module in modules.split():
+            path = ROOT / "rtl" / f"{module}.v"
+            if not path.exists():
+                continue
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                if not candidate(text):
+                    continue
+                name, new = operator_for(text)
+                if name is None or (f"rtl/{module}.v", text.split("//")[0]) in taken:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "datapath"
+                pools[kind].append((unit, f"rtl/{module}.v", number, text.split("//")[0], name, new, test))
+
+    drawn = []
+    for kind in ("control", "datapath"):
+        listing = "\n".join(f"{index}" for index in range(len(pools[kind]))) + "\n"
+        source = subprocess.run(["bash", "-c", f"yes {args.seed_text} | head -c 65536"],
+                                capture_output=True, check=True).stdout
+        seed_path = ROOT / "build" / "mutants" / "seed.bin"
+        seed_path.parent.mkdir(parents=True, exist_ok=True)
+        seed_path.write_bytes(source)
+        picks = subprocess.run(["shuf", f"--random-source={seed_path}", "-n", str(args.count // 2)],
+                               input=listing, capture_output=True, text=True, check=True).stdout.split()
+        drawn += [(kind, pools[kind][int(index)]) for index in picks]
+
+    next_id = len(rows) + 1
+    for kind, (unit, file, number, old, name, new, test) in drawn:
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "kind": kind, "operator": name,
+                     "old": old, "new": new, "test": test, "waiver": ""})
+        next_id += 1
+
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(drawn)} rows added, {len(rows)} in the table")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
