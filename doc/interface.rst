@@ -385,7 +385,9 @@ way. ``irq`` is high while ``ERR & IRQ_EN`` is non-zero.
    * - 6
      - CUT
      - Pulse on a tone that is still playing: the old pulse is cut at the new
-       pulse's first sample
+       pulse's first sample. A pulse closer than the pulse spacing to the
+       previous pulse on its tone or flux channel is dropped instead, and the
+       earlier pulse plays on
    * - 7
      - REPLACED
      - Two passing pulses on one tone in one cycle: the later in queue order
@@ -834,6 +836,14 @@ its playing tones, and the output is ``(sum + 2^20) >>> 21`` saturated to 16
 bits. A saturated sample sets the line's SAT bit and ERR.SAT. A line with no
 tone playing outputs zero.
 
+Pulse spacing. Each tone reads its envelope from two banks, which gives two
+words a cycle. That covers back-to-back pulses of eight samples or more at
+any offset, but not two starts in consecutive cycles. So a pulse whose cycle
+``C`` is the cycle right after the cycle of the previous pulse started on the
+same tone is dropped: it plays nothing, the earlier pulse plays on, and
+ERR.CUT is set. Pulses that play nothing (length zero, muted, late or
+dropped) do not count as previous pulses.
+
 Flux
 ----
 
@@ -843,7 +853,9 @@ the channel's active scale ``S`` (signed 16-bit), offset ``O`` (signed
 ``g = (S a) >>> 16`` and each sample is ``w = (v g + 2^14) >>> 15`` (17-bit).
 The output is ``O + w`` saturated to 16 bits. Between pulses the channel holds
 ``O + w`` of the last sample played, with the active offset, so a commit that
-changes ``O`` moves the held output. After either reset ``w`` is zero.
+changes ``O`` moves the held output. After either reset ``w`` is zero. A flux channel reads one word a cycle, so a
+flux pulse whose cycle ``C`` is less than four cycles after the cycle of the
+previous pulse started on that channel is dropped the same way.
 
 Readout
 -------

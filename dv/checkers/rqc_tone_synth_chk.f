@@ -1,0 +1,1 @@
+dv/checkers/rqc_tone_synth_chk.sv
