@@ -1,0 +1,1 @@
+dv/checkers/rqc_flux_chk.sv

@@ -1,0 +1,108 @@
+// Flux unit on gated lane clocks, and a twin on the free clock
+`timescale 1ns / 1ps
+
+module rqc_flux_tb #(
+    parameter CHANNELS = 16
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   core_rst_n,
+    input  wire [   CHANNELS-1:0] gate_en,
+    input  wire [   CHANNELS-1:0] flux_pulse_valid,
+    input  wire [ CHANNELS*2-1:0] flux_pulse_pos,
+    input  wire [CHANNELS*11-1:0] flux_pulse_start,
+    input  wire [CHANNELS*12-1:0] flux_pulse_len,
+    input  wire [CHANNELS*16-1:0] flux_pulse_amp,
+    input  wire [CHANNELS*12-1:0] flux_pulse_flat,
+    input  wire [CHANNELS*16-1:0] flux_scale,
+    input  wire [CHANNELS*16-1:0] flux_offset,
+    input  wire                   lmem_req,
+    input  wire                   lmem_we,
+    input  wire [            6:0] lmem_sel,
+    input  wire [            7:0] lmem_addr,
+    input  wire [          127:0] lmem_wdata,
+    output wire [   CHANNELS-1:0] lane_clk,
+    output wire [          127:0] lmem_rdata,
+    output wire [CHANNELS*64-1:0] dac_flux_data,
+    output wire [   CHANNELS-1:0] busy,
+    output wire                   cut_pulse,
+    output wire [            3:0] cut_channel,
+    output wire [   CHANNELS-1:0] sat_pulse,
+    output wire [          127:0] free_lmem_rdata,
+    output wire [CHANNELS*64-1:0] free_dac_flux_data,
+    output wire [   CHANNELS-1:0] free_busy,
+    output wire                   free_cut_pulse,
+    output wire [            3:0] free_cut_channel,
+    output wire [   CHANNELS-1:0] free_sat_pulse
+);
+
+  // Lane clocks as the power manager forms them
+  genvar channel;
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_gate
+      rqc_clock_gate u_gate (
+          .clk    (clk),
+          .en     (gate_en[channel] | busy[channel] | ~rst_n | ~core_rst_n),
+          .test_en(1'b0),
+          .gclk   (lane_clk[channel])
+      );
+    end
+  endgenerate
+
+  rqc_flux #(
+      .CHANNELS(CHANNELS)
+  ) gated (
+      .clk             (clk),
+      .lane_clk        (lane_clk),
+      .rst_n           (rst_n),
+      .core_rst_n      (core_rst_n),
+      .flux_pulse_valid(flux_pulse_valid),
+      .flux_pulse_pos  (flux_pulse_pos),
+      .flux_pulse_start(flux_pulse_start),
+      .flux_pulse_len  (flux_pulse_len),
+      .flux_pulse_amp  (flux_pulse_amp),
+      .flux_pulse_flat (flux_pulse_flat),
+      .flux_scale      (flux_scale),
+      .flux_offset     (flux_offset),
+      .lmem_req        (lmem_req),
+      .lmem_we         (lmem_we),
+      .lmem_sel        (lmem_sel),
+      .lmem_addr       (lmem_addr),
+      .lmem_wdata      (lmem_wdata),
+      .lmem_rdata      (lmem_rdata),
+      .dac_flux_data   (dac_flux_data),
+      .busy            (busy),
+      .cut_pulse       (cut_pulse),
+      .cut_channel     (cut_channel),
+      .sat_pulse       (sat_pulse)
+  );
+
+  rqc_flux #(
+      .CHANNELS(CHANNELS)
+  ) free (
+      .clk             (clk),
+      .lane_clk        ({CHANNELS{clk}}),
+      .rst_n           (rst_n),
+      .core_rst_n      (core_rst_n),
+      .flux_pulse_valid(flux_pulse_valid),
+      .flux_pulse_pos  (flux_pulse_pos),
+      .flux_pulse_start(flux_pulse_start),
+      .flux_pulse_len  (flux_pulse_len),
+      .flux_pulse_amp  (flux_pulse_amp),
+      .flux_pulse_flat (flux_pulse_flat),
+      .flux_scale      (flux_scale),
+      .flux_offset     (flux_offset),
+      .lmem_req        (lmem_req),
+      .lmem_we         (lmem_we),
+      .lmem_sel        (lmem_sel),
+      .lmem_addr       (lmem_addr),
+      .lmem_wdata      (lmem_wdata),
+      .lmem_rdata      (free_lmem_rdata),
+      .dac_flux_data   (free_dac_flux_data),
+      .busy            (free_busy),
+      .cut_pulse       (free_cut_pulse),
+      .cut_channel     (free_cut_channel),
+      .sat_pulse       (free_sat_pulse)
+  );
+
+endmodule

@@ -1,0 +1,1 @@
+dv/tests/flux/rqc_flux_tb.v

@@ -1,0 +1,3 @@
+rtl/rqc_ram_sp.v
+rtl/rqc_flux_channel.v
+rtl/rqc_flux.v
