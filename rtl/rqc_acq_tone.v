@@ -1,0 +1,449 @@
+`include "rqc_defs.vh"
+
+// One acquisition tone: weight playback, kernel, integration and discriminator.
+// A window captured in cycle E starts in ADC cycle S = E + 8. We read its
+// weight words from S - 3 on, one a cycle into a two-word window, and compute
+// the phase four cycles ahead of each ADC cycle so that the kernel meets the
+// ADC sample in the cycle it is registered. The integrated I and Q are
+// discriminated and handed to the feedline in cycle W + 8.
+module rqc_acq_tone (
+    input  wire                         clk,
+    input  wire                         core_rst_n,
+    // window
+    input  wire                         start,
+    input  wire [                  1:0] win_pos,
+    input  wire [                  1:0] win_last_pos,
+    input  wire [`RQC_WIN_CYCLES_W-1:0] win_cycles,
+    input  wire [`RQC_WIN_WSTART_W-1:0] win_wstart,
+    input  wire                         win_first,
+    input  wire [                  7:0] win_mask,
+    input  wire                         win_credit,
+    // drive tone and ADC
+    input  wire [                 31:0] acc,
+    input  wire [                 31:0] freq,
+    output wire                         kernel_active,
+    input  wire [   4*2*`RQC_ADC_W-1:0] adc,
+    // discriminator
+    input  wire [      `RQC_DISC_W-1:0] rot_cos,
+    input  wire [      `RQC_DISC_W-1:0] rot_sin,
+    input  wire [  `RQC_DISC_THR_W-1:0] threshold,
+    // host access to the weight RAM
+    input  wire                         host_req,
+    input  wire                         host_we,
+    input  wire [ `RQC_LMEM_ADDR_W-1:0] host_addr,
+    input  wire [ `RQC_LMEM_DATA_W-1:0] host_wdata,
+    output wire [ `RQC_LMEM_DATA_W-1:0] host_rdata,
+    // result, loaded by the feedline in this cycle
+    output wire                         result_load,
+    output wire                         result_bit,
+    output wire [   `RQC_ACQ_ACC_W-1:0] result_i,
+    output wire [   `RQC_ACQ_ACC_W-1:0] result_q,
+    output wire                         result_first,
+    output wire [                  7:0] result_mask,
+    output wire                         result_credit,
+    output wire [`RQC_WIN_CYCLES_W-1:0] result_cycles,
+    output wire [                  1:0] result_pos,
+    output wire                         busy
+);
+
+  localparam integer SAMPLES = `RQC_SAMPLES;
+  localparam integer ADC_W = `RQC_ADC_W;
+  localparam integer WORD_W = `RQC_LMEM_DATA_W;
+  localparam integer WEIGHT_PAIR_W = 2 * `RQC_WEIGHT_W;
+  localparam integer RAM_DEPTH = `RQC_WEIGHT_DEPTH;
+  localparam integer RAM_ADDR_W = `RQC_LMEM_ADDR_W;
+  localparam integer CYCLES_W = `RQC_WIN_CYCLES_W;
+  localparam integer ADDR_W = 12;
+  localparam integer PRODUCT_W = `RQC_ACQ_PRODUCT_W;
+  localparam integer ACC_W = `RQC_ACQ_ACC_W;
+  localparam integer SUM_SHIFT = `RQC_ACQ_SUM_SHIFT;
+  localparam integer SUM_FULL_W = PRODUCT_W + 2;
+  localparam integer SUM_W = SUM_FULL_W - SUM_SHIFT;
+
+  // Schedule, in cycles after the capture cycle E. The sine and cosine take
+  // three cycles, so each ADC cycle's phase is formed four cycles ahead.
+  localparam integer SINCOS_LATENCY = 3;
+  localparam integer LEAD = SINCOS_LATENCY + 1;
+  localparam [31:0] LEAD_SAMPLES = 4 * LEAD;
+  localparam [2:0] PHASE_LOAD = 3'd3;
+  localparam [2:0] READ_LOAD = 3'd4;
+
+  // Weight word sources
+  localparam [1:0] WORD_RAM = 2'd0;
+  localparam [1:0] WORD_CLAMP = 2'd1;
+  localparam [1:0] WORD_ZERO = 2'd2;
+
+  integer k;
+  genvar g;
+
+  // Weight start
+  wire [ADDR_W-1:0] weight_offset = {{(ADDR_W - `RQC_WIN_WSTART_W) {1'b0}}, win_wstart} -
+      {{(ADDR_W - 2) {1'b0}}, win_pos};
+  wire [ADDR_W-1:0] win_base = {{2{weight_offset[ADDR_W-1]}}, weight_offset[ADDR_W-1:2]};
+
+  // Pending window
+  reg pend_valid;
+  reg [2:0] pend_count;
+  reg [1:0] pend_pos;
+  reg [1:0] pend_last_pos;
+  reg [CYCLES_W-1:0] pend_cycles;
+  reg [ADDR_W-1:0] pend_base;
+  reg [1:0] pend_shift;
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      pend_valid <= 1'b0;
+      pend_count <= 3'd0;
+    end else if (start) begin
+      pend_valid <= 1'b1;
+      pend_count <= 3'd1;
+    end else if (pend_valid) begin
+      pend_valid <= pend_count != READ_LOAD;
+      pend_count <= pend_count + 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      pend_pos      <= win_pos;
+      pend_last_pos <= win_last_pos;
+      pend_cycles   <= win_cycles;
+      pend_base     <= win_base;
+      pend_shift    <= weight_offset[1:0];
+    end
+  end
+
+  // Phase sequencer, one token per ADC cycle of the window
+  reg phase_active;
+  reg phase_first;
+  reg [CYCLES_W-1:0] phase_left;
+  reg [1:0] phase_pos;
+  reg [1:0] phase_last_pos;
+
+  wire phase_load_now = pend_valid && pend_count == PHASE_LOAD;
+  wire phase_last = phase_left == {CYCLES_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      phase_active <= 1'b0;
+    end else if (phase_load_now) begin
+      phase_active <= 1'b1;
+    end else if (phase_active && phase_last) begin
+      phase_active <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase_load_now) begin
+      phase_first    <= 1'b1;
+      phase_left     <= pend_cycles;
+      phase_pos      <= pend_pos;
+      phase_last_pos <= pend_last_pos;
+    end else if (phase_active) begin
+      phase_first <= 1'b0;
+      phase_left  <= phase_left - {{(CYCLES_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  reg [SAMPLES-1:0] phase_mask;
+
+  always @(*) begin
+    for (k = 0; k < SAMPLES; k = k + 1) begin
+      phase_mask[k] = (!phase_first || k[1:0] >= phase_pos) &&
+          (!phase_last || k[1:0] <= phase_last_pos);
+    end
+  end
+
+  // Tokens through the sine and cosine
+  reg [SINCOS_LATENCY:0] token_valid;
+  reg [SINCOS_LATENCY:0] token_first;
+  reg [SINCOS_LATENCY:0] token_last;
+  reg [SAMPLES-1:0] token_mask[0:SINCOS_LATENCY];
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      token_valid <= {(SINCOS_LATENCY + 1) {1'b0}};
+    end else begin
+      token_valid <= {token_valid[SINCOS_LATENCY-1:0], phase_active};
+    end
+  end
+
+  always @(posedge clk) begin
+    token_first   <= {token_first[SINCOS_LATENCY-1:0], phase_first};
+    token_last    <= {token_last[SINCOS_LATENCY-1:0], phase_last};
+    token_mask[0] <= phase_mask;
+    for (k = 1; k <= SINCOS_LATENCY; k = k + 1) begin
+      token_mask[k] <= token_mask[k-1];
+    end
+  end
+
+  wire sincos_en = |token_valid[SINCOS_LATENCY-1:0];
+  wire kernel_valid = token_valid[SINCOS_LATENCY];
+
+  assign kernel_active = kernel_valid;
+
+  // Weight read sequencer, one word a cycle from S - 3 to W - 2
+  reg read_active;
+  reg [CYCLES_W-1:0] read_left;
+  reg [ADDR_W-1:0] read_addr;
+  reg [1:0] read_shift;
+
+  wire read_load_now = pend_valid && pend_count == READ_LOAD;
+  wire read_negative = read_addr[ADDR_W-1];
+  wire read_beyond = !read_negative && read_addr >= RAM_DEPTH[ADDR_W-1:0];
+  // The last word is only used by a window whose weights straddle words
+  wire read_unused = read_left == {CYCLES_W{1'b0}} && read_shift == 2'd0;
+  wire [1:0] read_source = (read_negative || read_unused) ? WORD_ZERO :
+      (read_beyond ? WORD_CLAMP : WORD_RAM);
+  wire read_ram = read_active && read_source == WORD_RAM;
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      read_active <= 1'b0;
+    end else if (read_load_now) begin
+      read_active <= 1'b1;
+    end else if (read_active && read_left == {CYCLES_W{1'b0}}) begin
+      read_active <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_load_now) begin
+      read_left  <= pend_cycles + {{(CYCLES_W - 1) {1'b0}}, 1'b1};
+      read_addr  <= pend_base;
+      read_shift <= pend_shift;
+    end else if (read_active) begin
+      read_left <= read_left - {{(CYCLES_W - 1) {1'b0}}, 1'b1};
+      if (!read_beyond) begin
+        read_addr <= read_addr + {{(ADDR_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // Weight RAM, shared with host access while the block is drained
+  wire ram_cs = host_req || read_ram;
+  wire ram_we = host_req && host_we;
+  wire [RAM_ADDR_W-1:0] ram_addr = host_req ? host_addr : read_addr[RAM_ADDR_W-1:0];
+  wire [WORD_W-1:0] ram_rdata;
+
+  rqc_ram_sp #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_weights (
+      .clk  (clk),
+      .cs   (ram_cs),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(host_wdata),
+      .rdata(ram_rdata)
+  );
+
+  reg host_read_reg;
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      host_read_reg <= 1'b0;
+    end else begin
+      host_read_reg <= host_req && !host_we;
+    end
+  end
+
+  assign host_rdata = host_read_reg ? ram_rdata : {WORD_W{1'b0}};
+
+  // Two-word weight window. Past word 255 we repeat weight 1,023, which is the
+  // top element of the last word read.
+  reg shift_valid;
+  reg [1:0] shift_source;
+  reg [1:0] shift_offset;
+  reg [WORD_W-1:0] high_word_reg;
+  reg [WEIGHT_PAIR_W-1:0] weight_reg[0:SAMPLES-1];
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      shift_valid <= 1'b0;
+    end else begin
+      shift_valid <= read_active;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_active) begin
+      shift_source <= read_source;
+      shift_offset <= read_shift;
+    end
+  end
+
+  wire [WEIGHT_PAIR_W-1:0] last_weight = high_word_reg[WORD_W-1:WORD_W-WEIGHT_PAIR_W];
+  wire [WORD_W-1:0] next_word = (shift_source == WORD_RAM) ? ram_rdata :
+      (shift_source == WORD_CLAMP) ? {SAMPLES{last_weight}} : {WORD_W{1'b0}};
+  wire [2*WORD_W-1:0] word_pair = {next_word, high_word_reg};
+  wire [WORD_W-1:0] aligned = word_pair[{1'b0, shift_offset, 5'd0}+:WORD_W];
+
+  always @(posedge clk) begin
+    if (shift_valid) begin
+      high_word_reg <= next_word;
+      for (k = 0; k < SAMPLES; k = k + 1) begin
+        weight_reg[k] <= aligned[WEIGHT_PAIR_W*k+:WEIGHT_PAIR_W];
+      end
+    end
+  end
+
+  // Samples
+  reg kernel_token;
+  reg kernel_first;
+  reg kernel_last;
+  wire [PRODUCT_W-1:0] product_i[0:SAMPLES-1];
+  wire [PRODUCT_W-1:0] product_q[0:SAMPLES-1];
+
+  generate
+    for (g = 0; g < SAMPLES; g = g + 1) begin : g_sample
+      rqc_acq_sample #(
+          .STEP(LEAD_SAMPLES + g)
+      ) u_sample (
+          .clk          (clk),
+          .step_load    (start),
+          .freq         (freq),
+          .phase_load   (phase_active),
+          .acc          (acc),
+          .sincos_en    (sincos_en),
+          .kernel_valid (kernel_valid && token_mask[SINCOS_LATENCY][g]),
+          .weight       (weight_reg[g]),
+          .product_valid(kernel_token),
+          .adc          (adc[2*ADC_W*g+:2*ADC_W]),
+          .product_i    (product_i[g]),
+          .product_q    (product_q[g])
+      );
+    end
+  endgenerate
+
+  // Stage tokens after the kernel
+  reg product_token;
+  reg product_first;
+  reg product_last;
+  reg sum_token;
+  reg sum_first;
+  reg sum_last;
+  reg acc_done;
+  reg [1:0] settle;
+  reg rotate_token;
+  reg result_token;
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      kernel_token  <= 1'b0;
+      product_token <= 1'b0;
+      sum_token     <= 1'b0;
+      acc_done      <= 1'b0;
+      settle        <= 2'b00;
+      rotate_token  <= 1'b0;
+      result_token  <= 1'b0;
+    end else begin
+      kernel_token  <= kernel_valid;
+      product_token <= kernel_token;
+      sum_token     <= product_token;
+      acc_done      <= sum_token && sum_last;
+      settle        <= {settle[0], acc_done};
+      rotate_token  <= settle[1];
+      result_token  <= rotate_token;
+    end
+  end
+
+  always @(posedge clk) begin
+    kernel_first  <= token_first[SINCOS_LATENCY];
+    kernel_last   <= token_last[SINCOS_LATENCY];
+    product_first <= kernel_first;
+    product_last  <= kernel_last;
+    sum_first     <= product_first;
+    sum_last      <= product_last;
+  end
+
+  // Sum of the cycle's products
+  reg [SUM_FULL_W-1:0] cycle_i;
+  reg [SUM_FULL_W-1:0] cycle_q;
+
+  always @(*) begin
+    cycle_i = {SUM_FULL_W{1'b0}};
+    cycle_q = {SUM_FULL_W{1'b0}};
+    for (k = 0; k < SAMPLES; k = k + 1) begin
+      cycle_i = cycle_i + {{(SUM_FULL_W - PRODUCT_W) {product_i[k][PRODUCT_W-1]}}, product_i[k]};
+      cycle_q = cycle_q + {{(SUM_FULL_W - PRODUCT_W) {product_q[k][PRODUCT_W-1]}}, product_q[k]};
+    end
+  end
+
+  reg [SUM_W-1:0] sum_i_reg;
+  reg [SUM_W-1:0] sum_q_reg;
+
+  always @(posedge clk) begin
+    if (product_token) begin
+      sum_i_reg <= cycle_i[SUM_FULL_W-1:SUM_SHIFT];
+      sum_q_reg <= cycle_q[SUM_FULL_W-1:SUM_SHIFT];
+    end
+  end
+
+  // Integration
+  reg  [ACC_W-1:0] acc_i_reg;
+  reg  [ACC_W-1:0] acc_q_reg;
+
+  wire [ACC_W-1:0] sum_i_wide = {{(ACC_W - SUM_W) {sum_i_reg[SUM_W-1]}}, sum_i_reg};
+  wire [ACC_W-1:0] sum_q_wide = {{(ACC_W - SUM_W) {sum_q_reg[SUM_W-1]}}, sum_q_reg};
+
+  always @(posedge clk) begin
+    if (sum_token) begin
+      acc_i_reg <= sum_i_wide + (sum_first ? {ACC_W{1'b0}} : acc_i_reg);
+      acc_q_reg <= sum_q_wide + (sum_first ? {ACC_W{1'b0}} : acc_q_reg);
+    end
+  end
+
+  // Discriminator, operands taken in W + 6 while the integrator still holds
+  rqc_discriminator u_discriminator (
+      .clk      (clk),
+      .load     (settle[1]),
+      .rotate   (rotate_token),
+      .acc_i    (acc_i_reg),
+      .acc_q    (acc_q_reg),
+      .rot_cos  (rot_cos),
+      .rot_sin  (rot_sin),
+      .threshold(threshold),
+      .value_i  (result_i),
+      .value_q  (result_q),
+      .bit_out  (result_bit)
+  );
+
+  // Window descriptors, from capture to result. At most three windows of one
+  // tone are between the two under the window gap rule.
+  localparam integer DESC_W = 1 + 8 + 1 + CYCLES_W + 2;
+  localparam integer DESC_DEPTH = 4;
+
+  reg [DESC_W-1:0] desc_reg[0:DESC_DEPTH-1];
+  reg [1:0] desc_head;
+  reg [1:0] desc_tail;
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      desc_head <= 2'd0;
+      desc_tail <= 2'd0;
+    end else begin
+      if (start) begin
+        desc_tail <= desc_tail + 2'd1;
+      end
+      if (result_token) begin
+        desc_head <= desc_head + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      desc_reg[desc_tail] <= {win_first, win_mask, win_credit, win_cycles, win_pos};
+    end
+  end
+
+  assign result_load = result_token;
+  assign {result_first, result_mask, result_credit, result_cycles, result_pos} =
+      desc_reg[desc_head];
+
+  assign busy = pend_valid || phase_active || |token_valid || read_active || shift_valid ||
+      kernel_token || product_token || sum_token || acc_done || |settle || rotate_token ||
+      result_token || host_read_reg;
+
+endmodule

@@ -1,0 +1,448 @@
+`include "rqc_defs.vh"
+
+// One feedline of eight acquisition tones on its own lane clock.
+// Windows that run go to their tone, and muted ones (late or too close) only
+// wait in small per-tone slots until their end, so both report in W + 9. We
+// keep the latest report cycle of every window seen so far and let a shot
+// marker out one cycle after the reports of all windows that entered before it.
+module rqc_feedline #(
+    parameter integer SEL_BASE = 80,
+    parameter integer MUTED_DEPTH = 2,
+    parameter integer MARKER_DEPTH = 4
+) (
+    input  wire                                       clk,
+    input  wire                                       core_rst_n,
+    input  wire [                    `RQC_TIME_W-1:0] timebase,
+    input  wire [                 4*2*`RQC_ADC_W-1:0] adc,
+    input  wire [               `RQC_RO_TONES*32-1:0] acc,
+    input  wire [               `RQC_RO_TONES*32-1:0] freq,
+    // windows and markers
+    input  wire [                  `RQC_RO_TONES-1:0] win_valid,
+    input  wire [                `RQC_RO_TONES*2-1:0] win_pos,
+    input  wire [   `RQC_RO_TONES*`RQC_WIN_LEN_W-1:0] win_len,
+    input  wire [`RQC_RO_TONES*`RQC_WIN_WSTART_W-1:0] win_wstart,
+    input  wire [                  `RQC_RO_TONES-1:0] win_late,
+    input  wire [                  `RQC_RO_TONES-1:0] win_gap,
+    input  wire [                  `RQC_RO_TONES-1:0] win_first,
+    input  wire [                `RQC_RO_TONES*8-1:0] win_mask,
+    input  wire [                  `RQC_RO_TONES-1:0] win_credit,
+    input  wire                                       marker_valid,
+    // calibration
+    input  wire [      `RQC_RO_TONES*`RQC_DISC_W-1:0] disc_cos,
+    input  wire [      `RQC_RO_TONES*`RQC_DISC_W-1:0] disc_sin,
+    input  wire [  `RQC_RO_TONES*`RQC_DISC_THR_W-1:0] disc_thr,
+    // lane memory bus
+    input  wire                                       lmem_req,
+    input  wire                                       lmem_we,
+    input  wire [                `RQC_LMEM_SEL_W-1:0] lmem_sel,
+    input  wire [               `RQC_LMEM_ADDR_W-1:0] lmem_addr,
+    input  wire [               `RQC_LMEM_DATA_W-1:0] lmem_wdata,
+    output reg  [               `RQC_LMEM_DATA_W-1:0] lmem_rdata,
+    // results
+    output reg  [                  `RQC_RO_TONES-1:0] res_valid,
+    output reg  [                  `RQC_RO_TONES-1:0] res_bit,
+    output reg  [                  `RQC_RO_TONES-1:0] res_late,
+    output reg  [                  `RQC_RO_TONES-1:0] res_gap,
+    output reg  [   `RQC_RO_TONES*`RQC_ACQ_ACC_W-1:0] res_i,
+    output reg  [   `RQC_RO_TONES*`RQC_ACQ_ACC_W-1:0] res_q,
+    output reg  [      `RQC_RO_TONES*`RQC_TIME_W-1:0] res_time,
+    output reg  [                  `RQC_RO_TONES-1:0] res_first,
+    output reg  [                `RQC_RO_TONES*8-1:0] res_mask,
+    output reg  [                  `RQC_RO_TONES-1:0] res_credit,
+    output reg                                        res_marker,
+    output reg                                        busy
+);
+
+  localparam integer TONES = `RQC_RO_TONES;
+  localparam integer ADC_BUS_W = 4 * 2 * `RQC_ADC_W;
+  localparam integer LEN_W = `RQC_WIN_LEN_W;
+  localparam integer WSTART_W = `RQC_WIN_WSTART_W;
+  localparam integer CYCLES_W = `RQC_WIN_CYCLES_W;
+  localparam integer ACC_W = `RQC_ACQ_ACC_W;
+  localparam integer TIME_W = `RQC_TIME_W;
+  localparam integer DISC_W = `RQC_DISC_W;
+  localparam integer THR_W = `RQC_DISC_THR_W;
+  localparam integer WORD_W = `RQC_LMEM_DATA_W;
+  localparam integer SEL_W = `RQC_LMEM_SEL_W;
+  localparam integer COUNT_W = CYCLES_W;
+  localparam integer MARKER_PTR_W = $clog2(MARKER_DEPTH);
+  localparam [MARKER_PTR_W:0] MARKER_FULL = MARKER_DEPTH[MARKER_PTR_W:0];
+
+  // A window captured in E loads its result in E + 16 + J, where J is the
+  // index of its last ADC cycle counted from the first.
+  localparam [COUNT_W-1:0] REPORT_LEAD = 15;
+  localparam [CYCLES_W-1:0] RESULT_BACK = 8;
+
+  integer t;
+  integer s;
+  genvar g;
+
+  // Window decode
+  reg [CYCLES_W-1:0] cycles[0:TONES-1];
+  reg [1:0] last_pos[0:TONES-1];
+  reg [TONES-1:0] muted;
+
+  always @(*) begin : decode
+    reg [LEN_W-1:0] length_m1;
+    reg [  LEN_W:0] end_offset;
+    for (t = 0; t < TONES; t = t + 1) begin
+      length_m1 = win_len[LEN_W*t+:LEN_W];
+      if (length_m1 < `RQC_WIN_LEN_MIN) begin
+        length_m1 = `RQC_WIN_LEN_MIN;
+      end
+      end_offset = {1'b0, length_m1} + {{(LEN_W - 1) {1'b0}}, win_pos[2*t+:2]};
+      cycles[t] = end_offset[LEN_W:2];
+      last_pos[t] = end_offset[1:0];
+      muted[t] = win_late[t] || win_gap[t];
+    end
+  end
+
+  // ADC register, loaded for the cycles some kernel is waiting on
+  wire [TONES-1:0] kernel_active;
+  reg [ADC_BUS_W-1:0] adc_reg;
+
+  always @(posedge clk) begin
+    if (|kernel_active) begin
+      adc_reg <= adc;
+    end
+  end
+
+  // Tones
+  wire [TONES-1:0] tone_load;
+  wire [TONES-1:0] tone_bit;
+  wire [ACC_W-1:0] tone_i[0:TONES-1];
+  wire [ACC_W-1:0] tone_q[0:TONES-1];
+  wire [TONES-1:0] tone_first;
+  wire [7:0] tone_mask[0:TONES-1];
+  wire [TONES-1:0] tone_credit;
+  wire [CYCLES_W-1:0] tone_cycles[0:TONES-1];
+  wire [1:0] tone_pos[0:TONES-1];
+  wire [TONES-1:0] tone_busy;
+  wire [WORD_W-1:0] tone_rdata[0:TONES-1];
+
+  generate
+    for (g = 0; g < TONES; g = g + 1) begin : g_tone
+      wire host_req = lmem_req && lmem_sel == SEL_BASE[SEL_W-1:0] + g[SEL_W-1:0];
+
+      rqc_acq_tone u_tone (
+          .clk          (clk),
+          .core_rst_n   (core_rst_n),
+          .start        (win_valid[g] && !muted[g]),
+          .win_pos      (win_pos[2*g+:2]),
+          .win_last_pos (last_pos[g]),
+          .win_cycles   (cycles[g]),
+          .win_wstart   (win_wstart[WSTART_W*g+:WSTART_W]),
+          .win_first    (win_first[g]),
+          .win_mask     (win_mask[8*g+:8]),
+          .win_credit   (win_credit[g]),
+          .acc          (acc[32*g+:32]),
+          .freq         (freq[32*g+:32]),
+          .kernel_active(kernel_active[g]),
+          .adc          (adc_reg),
+          .rot_cos      (disc_cos[DISC_W*g+:DISC_W]),
+          .rot_sin      (disc_sin[DISC_W*g+:DISC_W]),
+          .threshold    (disc_thr[THR_W*g+:THR_W]),
+          .host_req     (host_req),
+          .host_we      (lmem_we),
+          .host_addr    (lmem_addr),
+          .host_wdata   (lmem_wdata),
+          .host_rdata   (tone_rdata[g]),
+          .result_load  (tone_load[g]),
+          .result_bit   (tone_bit[g]),
+          .result_i     (tone_i[g]),
+          .result_q     (tone_q[g]),
+          .result_first (tone_first[g]),
+          .result_mask  (tone_mask[g]),
+          .result_credit(tone_credit[g]),
+          .result_cycles(tone_cycles[g]),
+          .result_pos   (tone_pos[g]),
+          .busy         (tone_busy[g])
+      );
+    end
+  endgenerate
+
+  // Host read data, two cycles after the request
+  reg [WORD_W-1:0] host_rdata;
+
+  always @(*) begin
+    host_rdata = {WORD_W{1'b0}};
+    for (t = 0; t < TONES; t = t + 1) begin
+      host_rdata = host_rdata | tone_rdata[t];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      lmem_rdata <= {WORD_W{1'b0}};
+    end else begin
+      lmem_rdata <= host_rdata;
+    end
+  end
+
+  // Muted windows wait for their end in per-tone slots
+  reg muted_valid[0:TONES-1][0:MUTED_DEPTH-1];
+  reg [COUNT_W-1:0] muted_count[0:TONES-1][0:MUTED_DEPTH-1];
+  reg muted_late[0:TONES-1][0:MUTED_DEPTH-1];
+  reg muted_gap[0:TONES-1][0:MUTED_DEPTH-1];
+  reg muted_first[0:TONES-1][0:MUTED_DEPTH-1];
+  reg [7:0] muted_mask[0:TONES-1][0:MUTED_DEPTH-1];
+  reg muted_credit[0:TONES-1][0:MUTED_DEPTH-1];
+  reg [CYCLES_W-1:0] muted_cycles[0:TONES-1][0:MUTED_DEPTH-1];
+  reg [1:0] muted_pos[0:TONES-1][0:MUTED_DEPTH-1];
+
+  // Slot choice per tone: the first free slot takes a new muted window, and
+  // the first due slot reports unless the running window reports this cycle.
+  reg [MUTED_DEPTH-1:0] muted_take[0:TONES-1];
+  reg [MUTED_DEPTH-1:0] muted_report[0:TONES-1];
+  reg [TONES-1:0] muted_overflow;
+  reg muted_due_any;
+
+  always @(*) begin : slot_choice
+    reg taken;
+    reg reported;
+    muted_due_any = 1'b0;
+    for (t = 0; t < TONES; t = t + 1) begin
+      taken = !(win_valid[t] && muted[t]);
+      reported = tone_load[t];
+      muted_take[t] = {MUTED_DEPTH{1'b0}};
+      muted_report[t] = {MUTED_DEPTH{1'b0}};
+      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
+        if (muted_valid[t][s] && muted_count[t][s] == {COUNT_W{1'b0}}) begin
+          muted_due_any = 1'b1;
+          if (!reported) begin
+            muted_report[t][s] = 1'b1;
+            reported = 1'b1;
+          end
+        end
+        if (!muted_valid[t][s] && !taken) begin
+          muted_take[t][s] = 1'b1;
+          taken = 1'b1;
+        end
+      end
+      muted_overflow[t] = !taken;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (t = 0; t < TONES; t = t + 1) begin
+      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
+        if (!core_rst_n) begin
+          muted_valid[t][s] <= 1'b0;
+        end else if (muted_take[t][s]) begin
+          muted_valid[t][s] <= 1'b1;
+        end else if (muted_report[t][s]) begin
+          muted_valid[t][s] <= 1'b0;
+        end
+
+        if (muted_take[t][s]) begin
+          muted_count[t][s]  <= REPORT_LEAD + cycles[t];
+          muted_late[t][s]   <= win_late[t];
+          muted_gap[t][s]    <= win_gap[t];
+          muted_first[t][s]  <= win_first[t];
+          muted_mask[t][s]   <= win_mask[8*t+:8];
+          muted_credit[t][s] <= win_credit[t];
+          muted_cycles[t][s] <= cycles[t];
+          muted_pos[t][s]    <= win_pos[2*t+:2];
+        end else if (muted_valid[t][s] && muted_count[t][s] != {COUNT_W{1'b0}}) begin
+          muted_count[t][s] <= muted_count[t][s] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+    end
+  end
+
+  // Result registers
+  reg [TIME_W-1:0] report_time[0:TONES-1];
+
+  always @(*) begin : report_select
+    reg [CYCLES_W-1:0] report_cycles;
+    reg [1:0] report_pos;
+    for (t = 0; t < TONES; t = t + 1) begin
+      report_cycles = tone_cycles[t];
+      report_pos = tone_pos[t];
+      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
+        if (muted_report[t][s]) begin
+          report_cycles = muted_cycles[t][s];
+          report_pos = muted_pos[t][s];
+        end
+      end
+      report_time[t] = {
+        timebase[TIME_W-1:2] - {{(TIME_W - 2 - CYCLES_W) {1'b0}}, report_cycles + RESULT_BACK},
+        report_pos
+      };
+    end
+  end
+
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      res_valid <= {TONES{1'b0}};
+    end else begin
+      for (t = 0; t < TONES; t = t + 1) begin
+        res_valid[t] <= tone_load[t] || |muted_report[t];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (t = 0; t < TONES; t = t + 1) begin
+      if (tone_load[t]) begin
+        res_bit[t]                 <= tone_bit[t];
+        res_late[t]                <= 1'b0;
+        res_gap[t]                 <= 1'b0;
+        res_i[ACC_W*t+:ACC_W]      <= tone_i[t];
+        res_q[ACC_W*t+:ACC_W]      <= tone_q[t];
+        res_time[TIME_W*t+:TIME_W] <= report_time[t];
+        res_first[t]               <= tone_first[t];
+        res_mask[8*t+:8]           <= tone_mask[t];
+        res_credit[t]              <= tone_credit[t];
+      end
+      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
+        if (muted_report[t][s]) begin
+          res_bit[t]                 <= 1'b0;
+          res_late[t]                <= muted_late[t][s];
+          res_gap[t]                 <= muted_gap[t][s];
+          res_i[ACC_W*t+:ACC_W]      <= {ACC_W{1'b0}};
+          res_q[ACC_W*t+:ACC_W]      <= {ACC_W{1'b0}};
+          res_time[TIME_W*t+:TIME_W] <= report_time[t];
+          res_first[t]               <= muted_first[t][s];
+          res_mask[8*t+:8]           <= muted_mask[t][s];
+          res_credit[t]              <= muted_credit[t][s];
+        end
+      end
+    end
+  end
+
+  // Report horizon, taken a cycle after capture
+  reg new_window;
+  reg [CYCLES_W-1:0] new_cycles;
+  reg marker_in;
+  reg [COUNT_W-1:0] horizon;
+  reg [CYCLES_W-1:0] longest_cycles;
+
+  always @(*) begin : newest
+    reg [CYCLES_W-1:0] longest;
+    longest = {CYCLES_W{1'b0}};
+    for (t = 0; t < TONES; t = t + 1) begin
+      if (win_valid[t] && cycles[t] > longest) begin
+        longest = cycles[t];
+      end
+    end
+    longest_cycles = longest;
+  end
+
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      new_window <= 1'b0;
+      marker_in  <= 1'b0;
+    end else begin
+      new_window <= |win_valid;
+      marker_in  <= marker_valid;
+    end
+    new_cycles <= longest_cycles;
+  end
+
+  wire [COUNT_W-1:0] new_horizon = new_window ? REPORT_LEAD + new_cycles : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] horizon_now = (new_horizon > horizon) ? new_horizon : horizon;
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      horizon <= {COUNT_W{1'b0}};
+    end else if (horizon_now != {COUNT_W{1'b0}}) begin
+      horizon <= horizon_now - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // Pending markers, grouped by release cycle
+  reg [COUNT_W-1:0] group_count[0:MARKER_DEPTH-1];
+  reg [COUNT_W-1:0] group_markers[0:MARKER_DEPTH-1];
+  reg [MARKER_PTR_W-1:0] group_head;
+  reg [MARKER_PTR_W:0] group_used;
+
+  reg [COUNT_W-1:0] group_count_next[0:MARKER_DEPTH-1];
+  reg [COUNT_W-1:0] group_markers_next[0:MARKER_DEPTH-1];
+  reg [MARKER_PTR_W-1:0] group_head_next;
+  reg [MARKER_PTR_W:0] group_used_next;
+  reg marker_fire;
+
+  always @(*) begin : groups
+    reg [MARKER_PTR_W-1:0] youngest;
+    for (s = 0; s < MARKER_DEPTH; s = s + 1) begin
+      group_markers_next[s] = group_markers[s];
+      if (group_count[s] != {COUNT_W{1'b0}}) begin
+        group_count_next[s] = group_count[s] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        group_count_next[s] = group_count[s];
+      end
+    end
+    group_head_next = group_head;
+    group_used_next = group_used;
+
+    // Release one marker of the oldest group once its reports are out
+    marker_fire = group_used != 0 && group_count[group_head] == {COUNT_W{1'b0}} && !muted_due_any;
+    if (marker_fire) begin
+      group_markers_next[group_head] = group_markers[group_head] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      if (group_markers[group_head] == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
+        group_head_next = group_head + {{(MARKER_PTR_W - 1) {1'b0}}, 1'b1};
+        group_used_next = group_used - {{MARKER_PTR_W{1'b0}}, 1'b1};
+      end
+    end
+
+    // A new marker joins the youngest group when both release together, and
+    // also when every group is in use, which only makes it later.
+    youngest = group_head_next + group_used_next[MARKER_PTR_W-1:0] -
+        {{(MARKER_PTR_W - 1) {1'b0}}, 1'b1};
+    if (marker_in) begin
+      if (group_used_next != 0 &&
+          (group_count_next[youngest] == horizon_now || group_used_next == MARKER_FULL)) begin
+        group_count_next[youngest] = horizon_now;
+        group_markers_next[youngest] = group_markers_next[youngest] +
+            {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        youngest = youngest + {{(MARKER_PTR_W - 1) {1'b0}}, 1'b1};
+        group_count_next[youngest] = horizon_now;
+        group_markers_next[youngest] = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        group_used_next = group_used_next + {{MARKER_PTR_W{1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      group_head <= {MARKER_PTR_W{1'b0}};
+      group_used <= {(MARKER_PTR_W + 1) {1'b0}};
+      res_marker <= 1'b0;
+    end else begin
+      group_head <= group_head_next;
+      group_used <= group_used_next;
+      res_marker <= marker_fire;
+    end
+    for (s = 0; s < MARKER_DEPTH; s = s + 1) begin
+      group_count[s]   <= group_count_next[s];
+      group_markers[s] <= group_markers_next[s];
+    end
+  end
+
+  // Busy, so the lane clock runs through the cycle after the last change
+  reg muted_any;
+
+  always @(*) begin
+    muted_any = 1'b0;
+    for (t = 0; t < TONES; t = t + 1) begin
+      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
+        muted_any = muted_any || muted_valid[t][s];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      busy <= 1'b0;
+    end else begin
+      busy <= |tone_busy || muted_any || group_used != 0 || horizon != {COUNT_W{1'b0}} ||
+          new_window || marker_in || |res_valid || res_marker || |win_valid || marker_valid ||
+          |muted_overflow;
+    end
+  end
+
+endmodule

@@ -1,0 +1,123 @@
+`include "rqc_defs.vh"
+
+// Readout: two feedlines of eight tones, each on its own lane clock.
+// We only split the packed buses per feedline here. Each feedline integrates
+// its windows against the kernels of the readout-drive accumulators and
+// reports per-tone results and its shot markers.
+module rqc_readout #(
+    parameter integer MUTED_DEPTH  = 2,
+    parameter integer MARKER_DEPTH = 4
+) (
+    input  wire [               `RQC_NUM_ACQ_LINES-1:0] lane_clk,
+    input  wire                                         core_rst_n,
+    input  wire [                      `RQC_TIME_W-1:0] timebase,
+    input  wire [`RQC_NUM_ACQ_LINES*4*2*`RQC_ADC_W-1:0] adc_data,
+    input  wire [               `RQC_NUM_QUBITS*32-1:0] ro_acc,
+    input  wire [               `RQC_NUM_QUBITS*32-1:0] ro_freq,
+    // windows and markers
+    input  wire [                  `RQC_NUM_QUBITS-1:0] win_valid,
+    input  wire [                `RQC_NUM_QUBITS*2-1:0] win_pos,
+    input  wire [   `RQC_NUM_QUBITS*`RQC_WIN_LEN_W-1:0] win_len,
+    input  wire [`RQC_NUM_QUBITS*`RQC_WIN_WSTART_W-1:0] win_wstart,
+    input  wire [                  `RQC_NUM_QUBITS-1:0] win_late,
+    input  wire [                  `RQC_NUM_QUBITS-1:0] win_gap,
+    input  wire [                  `RQC_NUM_QUBITS-1:0] win_first,
+    input  wire [                `RQC_NUM_QUBITS*8-1:0] win_mask,
+    input  wire [                  `RQC_NUM_QUBITS-1:0] win_credit,
+    input  wire [               `RQC_NUM_ACQ_LINES-1:0] marker_valid,
+    // calibration
+    input  wire [      `RQC_NUM_QUBITS*`RQC_DISC_W-1:0] disc_cos,
+    input  wire [      `RQC_NUM_QUBITS*`RQC_DISC_W-1:0] disc_sin,
+    input  wire [  `RQC_NUM_QUBITS*`RQC_DISC_THR_W-1:0] disc_thr,
+    // lane memory bus
+    input  wire                                         lmem_req,
+    input  wire                                         lmem_we,
+    input  wire [                  `RQC_LMEM_SEL_W-1:0] lmem_sel,
+    input  wire [                 `RQC_LMEM_ADDR_W-1:0] lmem_addr,
+    input  wire [                 `RQC_LMEM_DATA_W-1:0] lmem_wdata,
+    output wire [                 `RQC_LMEM_DATA_W-1:0] lmem_rdata,
+    // results
+    output wire [                  `RQC_NUM_QUBITS-1:0] res_valid,
+    output wire [                  `RQC_NUM_QUBITS-1:0] res_bit,
+    output wire [                  `RQC_NUM_QUBITS-1:0] res_late,
+    output wire [                  `RQC_NUM_QUBITS-1:0] res_gap,
+    output wire [   `RQC_NUM_QUBITS*`RQC_ACQ_ACC_W-1:0] res_i,
+    output wire [   `RQC_NUM_QUBITS*`RQC_ACQ_ACC_W-1:0] res_q,
+    output wire [      `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time,
+    output wire [                  `RQC_NUM_QUBITS-1:0] res_first,
+    output wire [                `RQC_NUM_QUBITS*8-1:0] res_mask,
+    output wire [                  `RQC_NUM_QUBITS-1:0] res_credit,
+    output wire [               `RQC_NUM_ACQ_LINES-1:0] res_marker,
+    output wire [               `RQC_NUM_ACQ_LINES-1:0] busy
+);
+
+  localparam integer LINES = `RQC_NUM_ACQ_LINES;
+  localparam integer TONES = `RQC_RO_TONES;
+  localparam integer ADC_BUS_W = 4 * 2 * `RQC_ADC_W;
+  localparam integer LEN_W = `RQC_WIN_LEN_W;
+  localparam integer WSTART_W = `RQC_WIN_WSTART_W;
+  localparam integer DISC_W = `RQC_DISC_W;
+  localparam integer THR_W = `RQC_DISC_THR_W;
+  localparam integer ACC_W = `RQC_ACQ_ACC_W;
+  localparam integer TIME_W = `RQC_TIME_W;
+  localparam integer WORD_W = `RQC_LMEM_DATA_W;
+  localparam integer SEL_WEIGHT = 80;
+
+  wire [WORD_W-1:0] line_rdata[0:LINES-1];
+
+  genvar l;
+
+  generate
+    for (l = 0; l < LINES; l = l + 1) begin : g_line
+      localparam integer Q0 = TONES * l;
+
+      rqc_feedline #(
+          .SEL_BASE    (SEL_WEIGHT + Q0),
+          .MUTED_DEPTH (MUTED_DEPTH),
+          .MARKER_DEPTH(MARKER_DEPTH)
+      ) u_feedline (
+          .clk         (lane_clk[l]),
+          .core_rst_n  (core_rst_n),
+          .timebase    (timebase),
+          .adc         (adc_data[ADC_BUS_W*l+:ADC_BUS_W]),
+          .acc         (ro_acc[32*Q0+:32*TONES]),
+          .freq        (ro_freq[32*Q0+:32*TONES]),
+          .win_valid   (win_valid[Q0+:TONES]),
+          .win_pos     (win_pos[2*Q0+:2*TONES]),
+          .win_len     (win_len[LEN_W*Q0+:LEN_W*TONES]),
+          .win_wstart  (win_wstart[WSTART_W*Q0+:WSTART_W*TONES]),
+          .win_late    (win_late[Q0+:TONES]),
+          .win_gap     (win_gap[Q0+:TONES]),
+          .win_first   (win_first[Q0+:TONES]),
+          .win_mask    (win_mask[8*Q0+:8*TONES]),
+          .win_credit  (win_credit[Q0+:TONES]),
+          .marker_valid(marker_valid[l]),
+          .disc_cos    (disc_cos[DISC_W*Q0+:DISC_W*TONES]),
+          .disc_sin    (disc_sin[DISC_W*Q0+:DISC_W*TONES]),
+          .disc_thr    (disc_thr[THR_W*Q0+:THR_W*TONES]),
+          .lmem_req    (lmem_req),
+          .lmem_we     (lmem_we),
+          .lmem_sel    (lmem_sel),
+          .lmem_addr   (lmem_addr),
+          .lmem_wdata  (lmem_wdata),
+          .lmem_rdata  (line_rdata[l]),
+          .res_valid   (res_valid[Q0+:TONES]),
+          .res_bit     (res_bit[Q0+:TONES]),
+          .res_late    (res_late[Q0+:TONES]),
+          .res_gap     (res_gap[Q0+:TONES]),
+          .res_i       (res_i[ACC_W*Q0+:ACC_W*TONES]),
+          .res_q       (res_q[ACC_W*Q0+:ACC_W*TONES]),
+          .res_time    (res_time[TIME_W*Q0+:TIME_W*TONES]),
+          .res_first   (res_first[Q0+:TONES]),
+          .res_mask    (res_mask[8*Q0+:8*TONES]),
+          .res_credit  (res_credit[Q0+:TONES]),
+          .res_marker  (res_marker[l]),
+          .busy        (busy[l])
+      );
+    end
+  endgenerate
+
+  // Both registers are zero unless their feedline was read two cycles ago
+  assign lmem_rdata = line_rdata[0] | line_rdata[1];
+
+endmodule
