@@ -1,0 +1,54 @@
+`include "rqc_defs.vh"
+
+// Record FIFO of 32 records of 128 bits, kept through a core reset.
+// The host peeks and pops the head, which we read one cycle ahead of use.
+module rqc_record_fifo #(
+    parameter integer DEPTH = `RQC_RECORD_DEPTH,
+    parameter integer WIDTH = `RQC_REC_W
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       wr_en,
+    input  wire [          WIDTH-1:0] wr_data,
+    input  wire                       rd_en,
+    output wire [          WIDTH-1:0] rd_data,
+    input  wire                       pop,
+    output reg  [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam integer PTR_W = $clog2(DEPTH);
+  localparam integer COUNT_W = $clog2(DEPTH + 1);
+
+  reg [PTR_W-1:0] head;
+  reg [PTR_W-1:0] tail;
+
+  rqc_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_records (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(head),
+      .rd_data(rd_data),
+      .wr_en  (wr_en),
+      .wr_addr(tail),
+      .wr_data(wr_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head  <= {PTR_W{1'b0}};
+      tail  <= {PTR_W{1'b0}};
+      count <= {COUNT_W{1'b0}};
+    end else begin
+      if (wr_en) begin
+        tail <= tail + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      end
+      if (pop) begin
+        head <= head + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      end
+      count <= count + {{(COUNT_W - 1) {1'b0}}, wr_en} - {{(COUNT_W - 1) {1'b0}}, pop};
+    end
+  end
+
+endmodule

@@ -1,0 +1,76 @@
+`include "rqc_defs.vh"
+
+// Staging ring between the per-cycle record build and the record FIFO.
+// Up to one record per input arrives in a cycle; we pack them in input order
+// behind the tail and hand them out one a cycle from the head. The depth
+// covers every record that can hold a credit at once.
+module rqc_record_stage #(
+    parameter integer INPUTS = 16,
+    parameter integer DEPTH  = 32,
+    parameter integer WIDTH  = 98
+) (
+    input  wire                       clk,
+    input  wire                       clear_n,
+    input  wire [         INPUTS-1:0] in_valid,
+    input  wire [   INPUTS*WIDTH-1:0] in_data,
+    input  wire                       pop,
+    output wire [          WIDTH-1:0] head_data,
+    output reg  [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam integer PTR_W = $clog2(DEPTH);
+  localparam integer COUNT_W = $clog2(DEPTH + 1);
+
+  integer i;
+  integer j;
+
+  reg [WIDTH-1:0] entry[0:DEPTH-1];
+  reg [PTR_W-1:0] head;
+  reg [PTR_W-1:0] tail;
+
+  // Slot of each arriving record, in input order
+  reg [PTR_W-1:0] slot[0:INPUTS-1];
+  reg [COUNT_W-1:0] arrivals;
+
+  always @(*) begin : place
+    reg [PTR_W-1:0] next_slot;
+    next_slot = tail;
+    arrivals  = {COUNT_W{1'b0}};
+    for (i = 0; i < INPUTS; i = i + 1) begin
+      slot[i] = next_slot;
+      if (in_valid[i]) begin
+        next_slot = next_slot + {{(PTR_W - 1) {1'b0}}, 1'b1};
+        arrivals  = arrivals + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (j = 0; j < DEPTH; j = j + 1) begin
+      for (i = 0; i < INPUTS; i = i + 1) begin
+        if (in_valid[i] && slot[i] == j[PTR_W-1:0]) begin
+          entry[j] <= in_data[WIDTH*i+:WIDTH];
+        end
+      end
+    end
+  end
+
+  wire do_pop = pop && count != {COUNT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!clear_n) begin
+      head  <= {PTR_W{1'b0}};
+      tail  <= {PTR_W{1'b0}};
+      count <= {COUNT_W{1'b0}};
+    end else begin
+      tail  <= tail + arrivals[PTR_W-1:0];
+      count <= count + arrivals - {{(COUNT_W - 1) {1'b0}}, do_pop};
+      if (do_pop) begin
+        head <= head + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  assign head_data = entry[head];
+
+endmodule
