@@ -20,7 +20,7 @@ MACRO_MODELS := $(shell cat dv/macros/macros.f)
 list_tops = $(or $($(1)_TOPS),$(1))
 
 # Elaboration tops
-ELAB_TOPS ?= rqc_ram_sp rqc_ram_1r1w rqc_wrappers_tb
+ELAB_TOPS ?= rqc_ram_sp rqc_ram_1r1w rqc_wrappers_tb rqc_top
 rqc_ram_sp_ELAB_FILES := rtl/common.f
 rqc_ram_1r1w_ELAB_FILES := rtl/common.f
 rqc_wrappers_tb_ELAB_FILES := rtl/common.f dv/tests/wrappers/tb.f

@@ -70,3 +70,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'sample_off
 // Timeline: conditions read only the bit and sequence number of a result
 // register, not its late and gap flags
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_arm_stage.v" -match "*result_reg*"
+
+// Top level: the XY accumulators and the window I and Q sums have no reader
+// until IQ averaging is built; lane_en is for chip-select gating the lanes do
+// from their own state
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*xy_acc*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*res_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*res_q*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*lane_en*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*halt_pulse*"

@@ -1,0 +1,703 @@
+// Roanoke-QCP top level
+//
+// We hold the ten units and the wiring between them, and nothing else of
+// substance: the host port, calibration bank, classical pipeline, quantum
+// issue, timeline, two tone-synthesis configurations, flux, readout, results
+// and the power manager. Event and error pulses of the units are ORed here.
+`include "rqc_defs.vh"
+
+module rqc_top #(
+    parameter AXI_ID_WIDTH = 4
+) (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             sync_in,
+    input  wire                             test_mode,
+    // AXI4 slave
+    input  wire [         AXI_ID_WIDTH-1:0] s_axi_awid,
+    input  wire [      `RQC_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [                      7:0] s_axi_awlen,
+    input  wire [                      2:0] s_axi_awsize,
+    input  wire [                      1:0] s_axi_awburst,
+    input  wire                             s_axi_awlock,
+    input  wire [                      3:0] s_axi_awcache,
+    input  wire [                      2:0] s_axi_awprot,
+    input  wire [                      3:0] s_axi_awqos,
+    input  wire                             s_axi_awvalid,
+    output wire                             s_axi_awready,
+    input  wire [                     63:0] s_axi_wdata,
+    input  wire [                      7:0] s_axi_wstrb,
+    input  wire                             s_axi_wlast,
+    input  wire                             s_axi_wvalid,
+    output wire                             s_axi_wready,
+    output wire [         AXI_ID_WIDTH-1:0] s_axi_bid,
+    output wire [                      1:0] s_axi_bresp,
+    output wire                             s_axi_bvalid,
+    input  wire                             s_axi_bready,
+    input  wire [         AXI_ID_WIDTH-1:0] s_axi_arid,
+    input  wire [      `RQC_AXI_ADDR_W-1:0] s_axi_araddr,
+    input  wire [                      7:0] s_axi_arlen,
+    input  wire [                      2:0] s_axi_arsize,
+    input  wire [                      1:0] s_axi_arburst,
+    input  wire                             s_axi_arlock,
+    input  wire [                      3:0] s_axi_arcache,
+    input  wire [                      2:0] s_axi_arprot,
+    input  wire [                      3:0] s_axi_arqos,
+    input  wire                             s_axi_arvalid,
+    output wire                             s_axi_arready,
+    output wire [         AXI_ID_WIDTH-1:0] s_axi_rid,
+    output wire [                     63:0] s_axi_rdata,
+    output wire [                      1:0] s_axi_rresp,
+    output wire                             s_axi_rlast,
+    output wire                             s_axi_rvalid,
+    input  wire                             s_axi_rready,
+    output wire                             irq,
+    // Converter buses
+    output wire [`RQC_NUM_XY_LINES*128-1:0] dac_xy_data,
+    output wire [`RQC_NUM_RO_LINES*128-1:0] dac_ro_data,
+    output wire [     `RQC_NUM_FLUX*64-1:0] dac_flux_data,
+    input  wire [`RQC_NUM_ACQ_LINES*96-1:0] adc_data
+);
+
+  localparam LANE_FLUX0 = `RQC_LANE_FLUX0;
+  localparam LANE_ACQ0 = `RQC_LANE_ACQ0;
+
+  // Control and status
+  wire                                   core_rst_n;
+  wire                                   run_pulse;
+  wire                                   stop_pulse;
+  wire [           `RQC_PROG_ADDR_W-1:0] start_pc;
+  wire                                   commit_pending;
+  wire                                   sync_arm;
+  wire [                `RQC_TIME_W-1:0] epoch;
+  wire                                   gate_force;
+  wire [                            5:0] record_reserve;
+  wire                                   drained;
+  wire                                   late_clear;
+  wire [                            1:0] core_state;
+  wire [           `RQC_PROG_ADDR_W-1:0] halt_pc;
+  wire [                            3:0] halt_cause;
+  wire                                   halt_pulse;
+  wire                                   core_running;
+  wire                                   timeline_drained;
+
+  // Program and scratchpad
+  wire                                   prog_rd_en;
+  wire [           `RQC_PROG_ADDR_W-1:0] prog_rd_addr;
+  wire [                           31:0] prog_rd_data;
+  wire                                   spad_req;
+  wire                                   spad_we;
+  wire [           `RQC_SPAD_ADDR_W-1:0] spad_addr;
+  wire [                           31:0] spad_wdata;
+  wire [                           31:0] spad_rdata;
+
+  // Register bus
+  wire                                   rb_cal_req;
+  wire                                   rb_res_req;
+  wire                                   rb_tl_req;
+  wire                                   rb_pwr_req;
+  wire                                   rb_we;
+  wire [            `RQC_AXI_ADDR_W-1:0] rb_addr;
+  wire [                           63:0] rb_wdata;
+  wire [                            7:0] rb_wstrb;
+  wire                                   rb_cal_ack;
+  wire [                           63:0] rb_cal_rdata;
+  wire                                   rb_res_ack;
+  wire [                           63:0] rb_res_rdata;
+  wire                                   rb_tl_ack;
+  wire [                           63:0] rb_tl_rdata;
+  wire                                   rb_pwr_ack;
+  wire [                           63:0] rb_pwr_rdata;
+
+  // Lane memory bus
+  wire                                   lmem_req;
+  wire                                   lmem_we;
+  wire [            `RQC_LMEM_SEL_W-1:0] lmem_sel;
+  wire [           `RQC_LMEM_ADDR_W-1:0] lmem_addr;
+  wire [           `RQC_LMEM_DATA_W-1:0] lmem_wdata;
+  wire [         6*`RQC_LMEM_DATA_W-1:0] lmem_rdata_tone;
+  wire [           `RQC_LMEM_DATA_W-1:0] lmem_rdata_flux;
+  wire [           `RQC_LMEM_DATA_W-1:0] lmem_rdata_readout;
+
+  // Calibration
+  wire                                   copy_busy;
+  wire                                   commit_done_pulse;
+  wire [             `RQC_VERSION_W-1:0] version;
+  wire                                   op_rd_en;
+  wire [                            7:0] op_rd_addr;
+  wire [            `RQC_OP_ENTRY_W-1:0] op_rd_data;
+  wire [          `RQC_NUM_TONES*32-1:0] tone_freq;
+  wire [          `RQC_NUM_TONES*16-1:0] tone_amp;
+  wire [           `RQC_NUM_FLUX*16-1:0] flux_scale;
+  wire [           `RQC_NUM_FLUX*16-1:0] flux_offset;
+  wire [         `RQC_NUM_QUBITS*16-1:0] disc_cos;
+  wire [         `RQC_NUM_QUBITS*16-1:0] disc_sin;
+  wire [         `RQC_NUM_QUBITS*32-1:0] disc_thr;
+
+  // Issue
+  wire                                   qi_valid;
+  wire [                            2:0] qi_kind;
+  wire [                           31:0] qi_data;
+  wire                                   qi_ready;
+  wire                                   issue_idle;
+  wire                                   issue_at_shot;
+  wire [ `RQC_NUM_QUBITS*`RQC_SEQ_W-1:0] issued_count;
+  wire [                `RQC_TIME_W-1:0] cursor_start;
+  wire [                            1:0] credit_take;
+  wire [             `RQC_NUM_LANES-1:0] q_valid;
+  wire [`RQC_NUM_LANES*`RQC_ENTRY_W-1:0] q_entry;
+  wire [             `RQC_NUM_LANES-1:0] q_ready;
+
+  // Timeline
+  wire [                `RQC_TIME_W-1:0] timebase;
+  wire                                   sync_clear_pulse;
+  wire                                   sync_done_pulse;
+  wire                                   timeline_empty;
+  wire [                           52:0] late_info;
+  wire [             `RQC_NUM_LANES-1:0] lane_wake;
+  wire [             `RQC_NUM_LANES-1:0] lane_start;
+  wire [             `RQC_NUM_TONES-1:0] tone_pulse_valid;
+  wire [           `RQC_NUM_TONES*2-1:0] tone_pulse_pos;
+  wire [          `RQC_NUM_TONES*11-1:0] tone_pulse_start;
+  wire [          `RQC_NUM_TONES*12-1:0] tone_pulse_len;
+  wire [          `RQC_NUM_TONES*16-1:0] tone_pulse_amp;
+  wire [          `RQC_NUM_TONES*12-1:0] tone_pulse_flat;
+  wire [             `RQC_NUM_TONES-1:0] tone_phase_valid;
+  wire [          `RQC_NUM_TONES*64-1:0] tone_phase_inc;
+  wire [              `RQC_NUM_FLUX-1:0] flux_pulse_valid;
+  wire [            `RQC_NUM_FLUX*2-1:0] flux_pulse_pos;
+  wire [           `RQC_NUM_FLUX*11-1:0] flux_pulse_start;
+  wire [           `RQC_NUM_FLUX*12-1:0] flux_pulse_len;
+  wire [           `RQC_NUM_FLUX*16-1:0] flux_pulse_amp;
+  wire [           `RQC_NUM_FLUX*12-1:0] flux_pulse_flat;
+  wire [            `RQC_NUM_QUBITS-1:0] win_valid;
+  wire [          `RQC_NUM_QUBITS*2-1:0] win_pos;
+  wire [         `RQC_NUM_QUBITS*12-1:0] win_len;
+  wire [         `RQC_NUM_QUBITS*10-1:0] win_wstart;
+  wire [            `RQC_NUM_QUBITS-1:0] win_late;
+  wire [            `RQC_NUM_QUBITS-1:0] win_gap;
+  wire [            `RQC_NUM_QUBITS-1:0] win_first;
+  wire [          `RQC_NUM_QUBITS*8-1:0] win_mask;
+  wire [            `RQC_NUM_QUBITS-1:0] win_credit;
+  wire [         `RQC_NUM_ACQ_LINES-1:0] marker_valid;
+
+  // Lanes
+  wire [             `RQC_NUM_LANES-1:0] lane_clk;
+  wire [             `RQC_NUM_LANES-1:0] lane_en;
+  wire [             `RQC_NUM_LANES-1:0] lane_busy;
+  wire [         `RQC_NUM_QUBITS*32-1:0] ro_acc;
+  wire [         `RQC_NUM_QUBITS*32-1:0] xy_acc;
+  wire [                            5:0] tone_cut_pulse;
+  wire [                        6*5-1:0] tone_cut_tone;
+  wire [                            5:0] tone_sat_pulse;
+  wire                                   flux_cut_pulse;
+  wire [                            3:0] flux_cut_channel;
+  wire [              `RQC_NUM_FLUX-1:0] flux_sat_pulse;
+
+  // Results
+  wire [            `RQC_NUM_QUBITS-1:0] res_valid;
+  wire [            `RQC_NUM_QUBITS-1:0] res_bit;
+  wire [            `RQC_NUM_QUBITS-1:0] res_late;
+  wire [            `RQC_NUM_QUBITS-1:0] res_gap;
+  wire [         `RQC_NUM_QUBITS*32-1:0] res_i;
+  wire [         `RQC_NUM_QUBITS*32-1:0] res_q;
+  wire [`RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time;
+  wire [            `RQC_NUM_QUBITS-1:0] res_first;
+  wire [          `RQC_NUM_QUBITS*8-1:0] res_mask;
+  wire [            `RQC_NUM_QUBITS-1:0] res_credit;
+  wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker;
+  wire [         `RQC_NUM_QUBITS*16-1:0] result_reg;
+  wire [                            5:0] credits_free;
+  wire                                   results_busy;
+
+  // Events
+  wire [                 `RQC_ERR_W-1:0] err_set_classical;
+  wire [                 `RQC_ERR_W-1:0] err_set_issue;
+  wire [                 `RQC_ERR_W-1:0] err_set_timeline;
+  wire [                 `RQC_ERR_W-1:0] err_set_lanes;
+  wire [                 `RQC_ERR_W-1:0] err_set;
+  wire                                   err_info_issue_pulse;
+  wire [                           12:0] err_info_issue;
+  wire                                   err_info_timeline_pulse;
+  wire [                           12:0] err_info_timeline;
+  wire                                   err_info_pulse;
+  wire [                           12:0] err_info;
+  wire [                           21:0] sat_set;
+
+  // Glue
+  assign core_running = (core_state == `RQC_CORE_RUNNING);
+  // Issue must be idle or holding a shot boundary, so no looked-up operation
+  // can play under the new version.
+  assign timeline_drained = timeline_empty & ~|lane_busy & ~results_busy & (issue_idle | issue_at_shot);
+
+  assign err_set_lanes[`RQC_ERR_CUT] = |tone_cut_pulse | flux_cut_pulse;
+  assign err_set_lanes[`RQC_ERR_SAT] = |sat_set;
+  assign err_set_lanes[`RQC_ERR_CUT-1:0] = {`RQC_ERR_CUT{1'b0}};
+  assign err_set_lanes[`RQC_ERR_SAT-1:`RQC_ERR_CUT+1] = {(`RQC_ERR_SAT - `RQC_ERR_CUT - 1) {1'b0}};
+  assign err_set_lanes[`RQC_ERR_W-1:`RQC_ERR_SAT+1] = {(`RQC_ERR_W - `RQC_ERR_SAT - 1) {1'b0}};
+  assign err_set = err_set_classical | err_set_issue | err_set_timeline | err_set_lanes;
+  assign sat_set = {flux_sat_pulse, tone_sat_pulse};
+
+  // Error info, one source a cycle by priority
+  rqc_err_info_select u_err_info_select (
+      .timeline_pulse(err_info_timeline_pulse),
+      .timeline_info (err_info_timeline),
+      .issue_pulse   (err_info_issue_pulse),
+      .issue_info    (err_info_issue),
+      .tone_cut_pulse(tone_cut_pulse),
+      .tone_cut_tone (tone_cut_tone),
+      .flux_cut_pulse(flux_cut_pulse),
+      .flux_cut_chan (flux_cut_channel),
+      .info_pulse    (err_info_pulse),
+      .info          (err_info)
+  );
+
+  // Host port
+  rqc_host_port #(
+      .AXI_ID_WIDTH(AXI_ID_WIDTH),
+      .TONE_LINES  (6)
+  ) u_host_port (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axi_awid        (s_axi_awid),
+      .s_axi_awaddr      (s_axi_awaddr),
+      .s_axi_awlen       (s_axi_awlen),
+      .s_axi_awsize      (s_axi_awsize),
+      .s_axi_awburst     (s_axi_awburst),
+      .s_axi_awlock      (s_axi_awlock),
+      .s_axi_awcache     (s_axi_awcache),
+      .s_axi_awprot      (s_axi_awprot),
+      .s_axi_awqos       (s_axi_awqos),
+      .s_axi_awvalid     (s_axi_awvalid),
+      .s_axi_awready     (s_axi_awready),
+      .s_axi_wdata       (s_axi_wdata),
+      .s_axi_wstrb       (s_axi_wstrb),
+      .s_axi_wlast       (s_axi_wlast),
+      .s_axi_wvalid      (s_axi_wvalid),
+      .s_axi_wready      (s_axi_wready),
+      .s_axi_bid         (s_axi_bid),
+      .s_axi_bresp       (s_axi_bresp),
+      .s_axi_bvalid      (s_axi_bvalid),
+      .s_axi_bready      (s_axi_bready),
+      .s_axi_arid        (s_axi_arid),
+      .s_axi_araddr      (s_axi_araddr),
+      .s_axi_arlen       (s_axi_arlen),
+      .s_axi_arsize      (s_axi_arsize),
+      .s_axi_arburst     (s_axi_arburst),
+      .s_axi_arlock      (s_axi_arlock),
+      .s_axi_arcache     (s_axi_arcache),
+      .s_axi_arprot      (s_axi_arprot),
+      .s_axi_arqos       (s_axi_arqos),
+      .s_axi_arvalid     (s_axi_arvalid),
+      .s_axi_arready     (s_axi_arready),
+      .s_axi_rid         (s_axi_rid),
+      .s_axi_rdata       (s_axi_rdata),
+      .s_axi_rresp       (s_axi_rresp),
+      .s_axi_rlast       (s_axi_rlast),
+      .s_axi_rvalid      (s_axi_rvalid),
+      .s_axi_rready      (s_axi_rready),
+      .irq               (irq),
+      .prog_rd_en        (prog_rd_en),
+      .prog_rd_addr      (prog_rd_addr),
+      .prog_rd_data      (prog_rd_data),
+      .spad_req          (spad_req),
+      .spad_we           (spad_we),
+      .spad_addr         (spad_addr),
+      .spad_wdata        (spad_wdata),
+      .spad_rdata        (spad_rdata),
+      .run_pulse         (run_pulse),
+      .stop_pulse        (stop_pulse),
+      .start_pc          (start_pc),
+      .core_rst_n        (core_rst_n),
+      .commit_pending    (commit_pending),
+      .sync_arm          (sync_arm),
+      .epoch             (epoch),
+      .gate_force        (gate_force),
+      .record_reserve    (record_reserve),
+      .drained           (drained),
+      .late_clear        (late_clear),
+      .core_state        (core_state),
+      .halt_pc           (halt_pc),
+      .halt_cause        (halt_cause),
+      .issue_idle        (issue_idle),
+      .timeline_empty    (timeline_empty),
+      .lane_busy         (lane_busy),
+      .results_busy      (results_busy),
+      .copy_busy         (copy_busy),
+      .commit_done_pulse (commit_done_pulse),
+      .sync_done_pulse   (sync_done_pulse),
+      .timebase          (timebase),
+      .cursor_start      (cursor_start),
+      .version           (version),
+      .late_info         (late_info),
+      .err_set           (err_set),
+      .err_info_pulse    (err_info_pulse),
+      .err_info          (err_info),
+      .sat_set           (sat_set),
+      .rb_cal_req        (rb_cal_req),
+      .rb_res_req        (rb_res_req),
+      .rb_tl_req         (rb_tl_req),
+      .rb_pwr_req        (rb_pwr_req),
+      .rb_we             (rb_we),
+      .rb_addr           (rb_addr),
+      .rb_wdata          (rb_wdata),
+      .rb_wstrb          (rb_wstrb),
+      .rb_cal_ack        (rb_cal_ack),
+      .rb_cal_rdata      (rb_cal_rdata),
+      .rb_res_ack        (rb_res_ack),
+      .rb_res_rdata      (rb_res_rdata),
+      .rb_tl_ack         (rb_tl_ack),
+      .rb_tl_rdata       (rb_tl_rdata),
+      .rb_pwr_ack        (rb_pwr_ack),
+      .rb_pwr_rdata      (rb_pwr_rdata),
+      .lmem_req          (lmem_req),
+      .lmem_we           (lmem_we),
+      .lmem_sel          (lmem_sel),
+      .lmem_addr         (lmem_addr),
+      .lmem_wdata        (lmem_wdata),
+      .lmem_rdata_tone   (lmem_rdata_tone),
+      .lmem_rdata_flux   (lmem_rdata_flux),
+      .lmem_rdata_readout(lmem_rdata_readout)
+  );
+
+  // Calibration bank
+  rqc_calib_bank u_calib_bank (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rb_cal_req       (rb_cal_req),
+      .rb_we            (rb_we),
+      .rb_addr          (rb_addr),
+      .rb_wdata         (rb_wdata),
+      .rb_wstrb         (rb_wstrb),
+      .rb_cal_ack       (rb_cal_ack),
+      .rb_cal_rdata     (rb_cal_rdata),
+      .commit_pending   (commit_pending),
+      .core_running     (core_running),
+      .issue_at_shot    (issue_at_shot),
+      .timeline_drained (timeline_drained),
+      .copy_busy        (copy_busy),
+      .commit_done_pulse(commit_done_pulse),
+      .version          (version),
+      .op_rd_en         (op_rd_en),
+      .op_rd_addr       (op_rd_addr),
+      .op_rd_data       (op_rd_data),
+      .tone_freq        (tone_freq),
+      .tone_amp         (tone_amp),
+      .flux_scale       (flux_scale),
+      .flux_offset      (flux_offset),
+      .disc_cos         (disc_cos),
+      .disc_sin         (disc_sin),
+      .disc_thr         (disc_thr)
+  );
+
+  // Classical pipeline
+  rqc_classical u_classical (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .core_rst_n  (core_rst_n),
+      .run_pulse   (run_pulse),
+      .stop_pulse  (stop_pulse),
+      .start_pc    (start_pc),
+      .core_state  (core_state),
+      .halt_pc     (halt_pc),
+      .halt_cause  (halt_cause),
+      .halt_pulse  (halt_pulse),
+      .err_set     (err_set_classical),
+      .prog_rd_en  (prog_rd_en),
+      .prog_rd_addr(prog_rd_addr),
+      .prog_rd_data(prog_rd_data),
+      .spad_req    (spad_req),
+      .spad_we     (spad_we),
+      .spad_addr   (spad_addr),
+      .spad_wdata  (spad_wdata),
+      .spad_rdata  (spad_rdata),
+      .m_qi_valid  (qi_valid),
+      .m_qi_kind   (qi_kind),
+      .m_qi_data   (qi_data),
+      .m_qi_ready  (qi_ready),
+      .issue_idle  (issue_idle),
+      .issued_count(issued_count),
+      .result_reg  (result_reg)
+  );
+
+  // Quantum issue
+  rqc_quantum_issue u_quantum_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .core_rst_n    (core_rst_n),
+      .s_qi_valid    (qi_valid),
+      .s_qi_kind     (qi_kind),
+      .s_qi_data     (qi_data),
+      .s_qi_ready    (qi_ready),
+      .op_rd_en      (op_rd_en),
+      .op_rd_addr    (op_rd_addr),
+      .op_rd_data    (op_rd_data),
+      .m_q_valid     (q_valid),
+      .m_q_entry     (q_entry),
+      .m_q_ready     (q_ready),
+      .run_pulse     (run_pulse),
+      .timebase      (timebase),
+      .copy_busy     (copy_busy),
+      .commit_pending(commit_pending),
+      .credits_free  (credits_free),
+      .record_reserve(record_reserve),
+      .issue_idle    (issue_idle),
+      .issue_at_shot (issue_at_shot),
+      .issued_count  (issued_count),
+      .cursor_start  (cursor_start),
+      .credit_take   (credit_take),
+      .err_set       (err_set_issue),
+      .err_info_pulse(err_info_issue_pulse),
+      .err_info      (err_info_issue)
+  );
+
+  // Timebase, queues and arm stages
+  rqc_timeline u_timeline (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .core_rst_n      (core_rst_n),
+      .s_q_valid       (q_valid),
+      .s_q_entry       (q_entry),
+      .s_q_ready       (q_ready),
+      .sync_in         (sync_in),
+      .sync_arm        (sync_arm),
+      .epoch           (epoch),
+      .drained         (drained),
+      .timebase        (timebase),
+      .sync_clear_pulse(sync_clear_pulse),
+      .sync_done_pulse (sync_done_pulse),
+      .result_reg      (result_reg),
+      .tone_pulse_valid(tone_pulse_valid),
+      .tone_pulse_pos  (tone_pulse_pos),
+      .tone_pulse_start(tone_pulse_start),
+      .tone_pulse_len  (tone_pulse_len),
+      .tone_pulse_amp  (tone_pulse_amp),
+      .tone_pulse_flat (tone_pulse_flat),
+      .tone_phase_valid(tone_phase_valid),
+      .tone_phase_inc  (tone_phase_inc),
+      .flux_pulse_valid(flux_pulse_valid),
+      .flux_pulse_pos  (flux_pulse_pos),
+      .flux_pulse_start(flux_pulse_start),
+      .flux_pulse_len  (flux_pulse_len),
+      .flux_pulse_amp  (flux_pulse_amp),
+      .flux_pulse_flat (flux_pulse_flat),
+      .win_valid       (win_valid),
+      .win_pos         (win_pos),
+      .win_len         (win_len),
+      .win_wstart      (win_wstart),
+      .win_late        (win_late),
+      .win_gap         (win_gap),
+      .win_first       (win_first),
+      .win_mask        (win_mask),
+      .win_credit      (win_credit),
+      .marker_valid    (marker_valid),
+      .lane_wake       (lane_wake),
+      .lane_start      (lane_start),
+      .timeline_empty  (timeline_empty),
+      .late_info       (late_info),
+      .late_clear      (late_clear),
+      .rb_tl_req       (rb_tl_req),
+      .rb_addr         (rb_addr),
+      .rb_tl_ack       (rb_tl_ack),
+      .rb_tl_rdata     (rb_tl_rdata),
+      .err_set         (err_set_timeline),
+      .err_info_pulse  (err_info_timeline_pulse),
+      .err_info        (err_info_timeline)
+  );
+
+  // Tone synthesis, XY lines
+  genvar line;
+  generate
+    for (line = 0; line < `RQC_NUM_XY_LINES; line = line + 1) begin : g_xy
+      localparam TB = line * `RQC_XY_TONES;
+
+      rqc_tone_synth #(
+          .TONES    (`RQC_XY_TONES),
+          .TONE_BASE(TB)
+      ) u_tone_synth (
+          .clk             (clk),
+          .lane_clk        (lane_clk[`RQC_LANE_XY0+line]),
+          .rst_n           (rst_n),
+          .core_rst_n      (core_rst_n),
+          .sync_clear_pulse(sync_clear_pulse),
+          .tone_pulse_valid(tone_pulse_valid[TB+:`RQC_XY_TONES]),
+          .tone_pulse_pos  (tone_pulse_pos[TB*2+:`RQC_XY_TONES*2]),
+          .tone_pulse_start(tone_pulse_start[TB*11+:`RQC_XY_TONES*11]),
+          .tone_pulse_len  (tone_pulse_len[TB*12+:`RQC_XY_TONES*12]),
+          .tone_pulse_amp  (tone_pulse_amp[TB*16+:`RQC_XY_TONES*16]),
+          .tone_pulse_flat (tone_pulse_flat[TB*12+:`RQC_XY_TONES*12]),
+          .tone_phase_valid(tone_phase_valid[TB+:`RQC_XY_TONES]),
+          .tone_phase_inc  (tone_phase_inc[TB*64+:`RQC_XY_TONES*64]),
+          .tone_freq       (tone_freq[TB*32+:`RQC_XY_TONES*32]),
+          .tone_amp        (tone_amp[TB*16+:`RQC_XY_TONES*16]),
+          .lmem_req        (lmem_req),
+          .lmem_we         (lmem_we),
+          .lmem_sel        (lmem_sel),
+          .lmem_addr       (lmem_addr),
+          .lmem_wdata      (lmem_wdata),
+          .lmem_rdata      (lmem_rdata_tone[line*128+:128]),
+          .dac_data        (dac_xy_data[line*128+:128]),
+          .busy            (lane_busy[`RQC_LANE_XY0+line]),
+          .acc_out         (xy_acc[line*`RQC_XY_TONES*32+:`RQC_XY_TONES*32]),
+          .cut_pulse       (tone_cut_pulse[line]),
+          .cut_tone        (tone_cut_tone[line*5+:5]),
+          .sat_pulse       (tone_sat_pulse[line])
+      );
+    end
+
+    // Tone synthesis, readout-drive lines
+    for (line = 0; line < `RQC_NUM_RO_LINES; line = line + 1) begin : g_ro
+      localparam TB = `RQC_NUM_QUBITS + line * `RQC_RO_TONES;
+      localparam RB = line * `RQC_RO_TONES;
+
+      rqc_tone_synth #(
+          .TONES    (`RQC_RO_TONES),
+          .TONE_BASE(TB)
+      ) u_tone_synth (
+          .clk             (clk),
+          .lane_clk        (lane_clk[`RQC_LANE_RO0+line]),
+          .rst_n           (rst_n),
+          .core_rst_n      (core_rst_n),
+          .sync_clear_pulse(sync_clear_pulse),
+          .tone_pulse_valid(tone_pulse_valid[TB+:`RQC_RO_TONES]),
+          .tone_pulse_pos  (tone_pulse_pos[TB*2+:`RQC_RO_TONES*2]),
+          .tone_pulse_start(tone_pulse_start[TB*11+:`RQC_RO_TONES*11]),
+          .tone_pulse_len  (tone_pulse_len[TB*12+:`RQC_RO_TONES*12]),
+          .tone_pulse_amp  (tone_pulse_amp[TB*16+:`RQC_RO_TONES*16]),
+          .tone_pulse_flat (tone_pulse_flat[TB*12+:`RQC_RO_TONES*12]),
+          .tone_phase_valid(tone_phase_valid[TB+:`RQC_RO_TONES]),
+          .tone_phase_inc  (tone_phase_inc[TB*64+:`RQC_RO_TONES*64]),
+          .tone_freq       (tone_freq[TB*32+:`RQC_RO_TONES*32]),
+          .tone_amp        (tone_amp[TB*16+:`RQC_RO_TONES*16]),
+          .lmem_req        (lmem_req),
+          .lmem_we         (lmem_we),
+          .lmem_sel        (lmem_sel),
+          .lmem_addr       (lmem_addr),
+          .lmem_wdata      (lmem_wdata),
+          .lmem_rdata      (lmem_rdata_tone[(`RQC_NUM_XY_LINES+line)*128+:128]),
+          .dac_data        (dac_ro_data[line*128+:128]),
+          .busy            (lane_busy[`RQC_LANE_RO0+line]),
+          .acc_out         (ro_acc[RB*32+:`RQC_RO_TONES*32]),
+          .cut_pulse       (tone_cut_pulse[`RQC_NUM_XY_LINES+line]),
+          .cut_tone        (tone_cut_tone[(`RQC_NUM_XY_LINES+line)*5+:5]),
+          .sat_pulse       (tone_sat_pulse[`RQC_NUM_XY_LINES+line])
+      );
+    end
+  endgenerate
+
+  // Flux
+  rqc_flux u_flux (
+      .clk             (clk),
+      .lane_clk        (lane_clk[LANE_FLUX0+:`RQC_NUM_FLUX]),
+      .rst_n           (rst_n),
+      .core_rst_n      (core_rst_n),
+      .flux_pulse_valid(flux_pulse_valid),
+      .flux_pulse_pos  (flux_pulse_pos),
+      .flux_pulse_start(flux_pulse_start),
+      .flux_pulse_len  (flux_pulse_len),
+      .flux_pulse_amp  (flux_pulse_amp),
+      .flux_pulse_flat (flux_pulse_flat),
+      .flux_scale      (flux_scale),
+      .flux_offset     (flux_offset),
+      .lmem_req        (lmem_req),
+      .lmem_we         (lmem_we),
+      .lmem_sel        (lmem_sel),
+      .lmem_addr       (lmem_addr),
+      .lmem_wdata      (lmem_wdata),
+      .lmem_rdata      (lmem_rdata_flux),
+      .dac_flux_data   (dac_flux_data),
+      .busy            (lane_busy[LANE_FLUX0+:`RQC_NUM_FLUX]),
+      .cut_pulse       (flux_cut_pulse),
+      .cut_channel     (flux_cut_channel),
+      .sat_pulse       (flux_sat_pulse)
+  );
+
+  // Readout
+  rqc_readout u_readout (
+      .lane_clk    (lane_clk[LANE_ACQ0+:`RQC_NUM_ACQ_LINES]),
+      .core_rst_n  (core_rst_n),
+      .timebase    (timebase),
+      .adc_data    (adc_data),
+      .ro_acc      (ro_acc),
+      .ro_freq     (tone_freq[`RQC_NUM_QUBITS*32+:`RQC_NUM_QUBITS*32]),
+      .win_valid   (win_valid),
+      .win_pos     (win_pos),
+      .win_len     (win_len),
+      .win_wstart  (win_wstart),
+      .win_late    (win_late),
+      .win_gap     (win_gap),
+      .win_first   (win_first),
+      .win_mask    (win_mask),
+      .win_credit  (win_credit),
+      .marker_valid(marker_valid),
+      .disc_cos    (disc_cos),
+      .disc_sin    (disc_sin),
+      .disc_thr    (disc_thr),
+      .lmem_req    (lmem_req),
+      .lmem_we     (lmem_we),
+      .lmem_sel    (lmem_sel),
+      .lmem_addr   (lmem_addr),
+      .lmem_wdata  (lmem_wdata),
+      .lmem_rdata  (lmem_rdata_readout),
+      .res_valid   (res_valid),
+      .res_bit     (res_bit),
+      .res_late    (res_late),
+      .res_gap     (res_gap),
+      .res_i       (res_i),
+      .res_q       (res_q),
+      .res_time    (res_time),
+      .res_first   (res_first),
+      .res_mask    (res_mask),
+      .res_credit  (res_credit),
+      .res_marker  (res_marker),
+      .busy        (lane_busy[LANE_ACQ0+:`RQC_NUM_ACQ_LINES])
+  );
+
+  // Results
+  rqc_results u_results (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .core_rst_n  (core_rst_n),
+      .res_valid   (res_valid),
+      .res_bit     (res_bit),
+      .res_late    (res_late),
+      .res_gap     (res_gap),
+      .res_time    (res_time),
+      .res_first   (res_first),
+      .res_mask    (res_mask),
+      .res_credit  (res_credit),
+      .res_marker  (res_marker),
+      .version     (version),
+      .credit_take (credit_take),
+      .rb_res_req  (rb_res_req),
+      .rb_we       (rb_we),
+      .rb_addr     (rb_addr),
+      .rb_res_ack  (rb_res_ack),
+      .rb_res_rdata(rb_res_rdata),
+      .result_reg  (result_reg),
+      .credits_free(credits_free),
+      .results_busy(results_busy)
+  );
+
+  // Power manager
+  rqc_power u_power (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .core_rst_n  (core_rst_n),
+      .test_mode   (test_mode),
+      .gate_force  (gate_force),
+      .copy_busy   (copy_busy),
+      .lane_wake   (lane_wake),
+      .lane_busy   (lane_busy),
+      .lane_start  (lane_start),
+      .lmem_req    (lmem_req),
+      .lmem_sel    (lmem_sel),
+      .rb_pwr_req  (rb_pwr_req),
+      .rb_addr     (rb_addr),
+      .rb_pwr_ack  (rb_pwr_ack),
+      .rb_pwr_rdata(rb_pwr_rdata),
+      .lane_clk    (lane_clk),
+      .lane_en     (lane_en)
+  );
+
+endmodule
