@@ -783,7 +783,9 @@ plays nothing.
 Of the passing events for one tone in one cycle, the phase updates all apply
 at their own samples, and of the pulses the last in queue order wins (earlier
 ones are dropped and reported as REPLACED). A pulse on a tone still playing
-cuts the old pulse at the new pulse's first sample (reported as CUT). A phase
+cuts the old pulse at the new pulse's first sample (reported as CUT when the
+new pulse reaches the lane, so a reset after that does not take the report
+back). A phase
 update and a pulse at the same sample apply the phase first.
 
 SYNC

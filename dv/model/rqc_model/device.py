@@ -1,6 +1,7 @@
 """Device model: qubit states from drive area and noisy readout tones at the ADC port."""
 
 import numpy as np
+from scipy import special
 
 from . import dsp, reference
 
@@ -185,3 +186,25 @@ class ReadoutExperiment:
     def error_probability(self, q, cycle, excited):
         mean, sigma = self.statistics(q, cycle, excited)
         return reference.assignment_error(mean, self.threshold[q], sigma, excited)
+
+    def error_probabilities(self, q, starts, excited):
+        """error_probability() for many windows of one tone at once."""
+        starts = np.asarray(starts, dtype=np.int64)
+        excited = np.asarray(excited, dtype=bool)
+        n = np.arange(self.window_samples, dtype=np.int64)
+        first = (self.acc0[q] + (4 * self.freq[q] * starts) % (1 << 32)) % (1 << 32)
+        phases = (first[:, None] + n[None, :] * self.freq[q]) % (1 << 32)
+        sin, cos = dsp.sincos_array(phases)
+        k_i, k_q = dsp.kernel_array(self.weight, 0, sin, cos)
+        k = k_i + 1j * k_q
+        mu = np.where(excited, self.device.tone_response(q, True), self.device.tone_response(q, False))
+        response = mu[:, None] * np.exp(2j * np.pi * phases / 2.0**32)
+        rotation = complex(self.rot_cos[q], self.rot_sin[q])
+        cycles = self.window_cycles
+        acc = (response * k).sum(axis=1) / 2.0**9 - 0.5 * (1 + 1j) * cycles
+        mean = (acc * rotation).real / 2.0**15 - 0.5
+        variance_acc = ((self.device.noise_sigma**2 + 1.0 / 12) * (np.abs(k) ** 2).sum(axis=1) / 2.0**18
+                        + cycles / 12.0)
+        sigma = np.sqrt(variance_acc * abs(rotation) ** 2 / 2.0**30 + 1.0 / 12)
+        distance = np.where(excited, mean - self.threshold[q], self.threshold[q] - mean)
+        return 0.5 * special.erfc(distance / (sigma * np.sqrt(2.0)))

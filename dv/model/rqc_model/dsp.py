@@ -191,6 +191,8 @@ class ToneLine:
         self.frame = [0] * tones
         self.playing = [None] * tones
         self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+        self._last_start = [None] * tones
+        self._last_end = [0] * tones
         self.cycle = 0
 
     def reset(self):
@@ -203,6 +205,34 @@ class ToneLine:
         self.frame = [0] * self.tones
         self.playing = [None] * self.tones
         self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+        self._last_start = [None] * self.tones
+        self._last_end = [0] * self.tones
+
+    def _space(self, pulses):
+        """Apply the pulse-spacing rule to the pulses presented this cycle.
+
+        A pulse presented in the cycle right after the last accepted pulse of
+        its tone is dropped and reported as a cut (interface specification,
+        Tone synthesis). An accepted pulse whose first sample comes before the
+        end of the last accepted pulse cuts it, and the cut is reported now,
+        when the pulse reaches the lane. Returns the accepted pulses and the
+        tones reported as cut.
+        """
+        accepted = {}
+        reported = []
+        for tone, event in (pulses or {}).items():
+            if event is None or event.length <= 0:
+                continue
+            if self._last_start[tone] == self.cycle - 1:
+                reported.append(tone)
+                continue
+            first = 4 * (self.cycle + LANE_LEAD) + event.pos
+            if first < self._last_end[tone]:
+                reported.append(tone)
+            self._last_start[tone] = self.cycle
+            self._last_end[tone] = first + event.length + event.flat
+            accepted[tone] = event
+        return accepted, reported
 
     @property
     def playing_any(self):
@@ -211,13 +241,22 @@ class ToneLine:
     def set_envelope(self, tone, samples):
         self.envelopes[tone] = list(samples)
 
-    def step(self, pulses=None, phases=None, freq=None, amp=None, sync_clear=False):
+    def step(self, pulses=None, phases=None, freq=None, amp=None, sync_clear=False, reset=False,
+             core_reset=False):
         """Advance one cycle.
 
-        pulses maps a tone to a PulseEvent, phases maps a tone to four frame
-        increments (one per position); both are the inputs presented this
+        pulses maps a tone of the line (0 to tones - 1) to a pulse event
+        (anything with pos, start, length, amp and flat, such as the
+        timeline's PulseInput), phases maps a tone to its four frame
+        increments, one per position. Both are the inputs presented this
         cycle. freq and amp replace the active calibration from this cycle on.
+        reset and core_reset are the resets asserted in this cycle: the
+        cycle's own output is still the one computed before it, then the
+        state clears at its end and the cycle's inputs are dropped.
         """
+        if reset or core_reset:
+            pulses = None
+            phases = None
         if freq is not None:
             self.freq = list(freq)
         if amp is not None:
@@ -227,13 +266,14 @@ class ToneLine:
         self.acc = self._acc_next
         self._acc_next = [(a + 4 * f) & MASK32 for a, f in zip(self.acc, self.freq)]
 
+        accepted, reported = self._space(pulses)
         due = self._pending[0]
-        self._pending.append((dict(pulses or {}), dict(phases or {})))
+        self._pending.append((accepted, dict(phases or {})))
         due_pulses, due_phases = due if due is not None else ({}, {})
 
         samples = []
         sat = False
-        cuts = []
+        cuts = list(reported)
         active = bool(due_phases)
         for k in range(SAMPLES):
             total_i = 0
@@ -244,9 +284,6 @@ class ToneLine:
                     self.frame[tone] = (self.frame[tone] + incs[k]) & MASK16
                 event = due_pulses.get(tone)
                 if event is not None and event.pos == k and event.length > 0:
-                    old = self.playing[tone]
-                    if old is not None and old.n < old.total:
-                        cuts.append(tone)
                     self.playing[tone] = _Playing(event.start & 0x7FF, event.length,
                                                   event.amp & MASK16, event.flat)
                 pulse = self.playing[tone]
@@ -269,6 +306,10 @@ class ToneLine:
             samples.append((out_i, out_q))
         self.cycle += 1
         playing = any(p is not None for p in self.playing)
+        if reset:
+            self.reset()
+        elif core_reset:
+            self.core_reset()
         return LineOutput(samples, pack_complex_word(samples), sat, cuts, playing, active)
 
 
@@ -281,6 +322,9 @@ def pack_real_word(samples):
     return word
 
 
+FLUX_SPACING = 4
+
+
 class FluxChannel:
     """One flux channel, stepped once per cycle like ToneLine."""
 
@@ -291,11 +335,14 @@ class FluxChannel:
         self.held = 0
         self.playing = None
         self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+        self._last_start = None
+        self.cycle = 0
 
     def reset(self):
         self.held = 0
         self.playing = None
         self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+        self._last_start = None
 
     def step(self, pulse=None, scale=None, offset=None):
         """Return (four samples, packed word, saturated, cut) of the current cycle."""
@@ -303,11 +350,20 @@ class FluxChannel:
             self.scale = scale
         if offset is not None:
             self.offset = offset
+        # Spacing rule: fewer than four cycles after the last accepted pulse
+        dropped = False
+        if pulse is not None and pulse.length > 0:
+            if self._last_start is not None and self.cycle - self._last_start < FLUX_SPACING:
+                pulse = None
+                dropped = True
+            else:
+                self._last_start = self.cycle
+        self.cycle += 1
         event = self._pending[0]
         self._pending.append(pulse)
         samples = []
         sat = False
-        cut = False
+        cut = dropped
         for k in range(SAMPLES):
             if event is not None and event.pos == k and event.length > 0:
                 if self.playing is not None and self.playing.n < self.playing.total:
@@ -424,8 +480,19 @@ class Feedline:
         self.markers = []
         self._last_result_cycle = -1
 
-    def step(self, adc, acc, freq, timebase, windows=None, marker=False):
-        """adc is four (I, Q) pairs; windows maps a tone to a WindowEvent."""
+    def step(self, adc, acc, freq, timebase, windows=None, marker=False, core_reset=False):
+        """adc is four (I, Q) pairs; windows maps a tone of the feedline to a window event.
+
+        A window event is anything with pos, len_m1, wstart, late, gap, first,
+        mask, credit and length, such as WindowEvent or the timeline's
+        WindowInput. acc and freq are the readout-drive accumulators and
+        frequency words of the feedline's tones in this cycle. With core_reset
+        the results due in this cycle still leave, then every window in
+        flight is dropped without a result.
+        """
+        if core_reset:
+            windows = None
+            marker = False
         cycle = self.cycle
         due = self._pending[0]
         self._pending.append((dict(windows or {}), marker, cycle))
@@ -465,7 +532,12 @@ class Feedline:
                     self._finish(tone, window))
 
         self.cycle += 1
-        return sorted(self._results.pop(cycle, []), key=lambda r: r.tone)
+        results = sorted(self._results.pop(cycle, []), key=lambda r: r.tone)
+        if core_reset:
+            self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
+            self.active = [[] for _ in range(self.tones)]
+            self._results = {}
+        return results
 
     def _finish(self, tone, window):
         event = window.event

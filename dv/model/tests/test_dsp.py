@@ -251,3 +251,39 @@ def test_device_pi_pulse_and_readout():
     samples = dev.feedline_adc(0, phases, drive, [0] * 8)
     assert samples.shape == (64, 2) and samples.max() < 2048 and samples.min() >= -2048
 
+
+
+def test_assignment_error_matches_erfc():
+    rng = np.random.default_rng(11)
+    responses = []
+    for q in range(device.NUM_QUBITS):
+        half = (12 + 2 * q) * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        centre = 40 * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        responses.append((centre - half, centre + half))
+    dev = device.Device(seed=7, response=responses, noise_sigma=150.0)
+    experiment = device.ReadoutExperiment(dev)
+    tones = device.TONES_PER_FEEDLINE
+    weights = [[(experiment.weight, 0)] * dsp.WEIGHT_SAMPLES for _ in range(tones)]
+    feedline = dsp.Feedline(tones, weights, experiment.rot_cos[:tones], experiment.rot_sin[:tones],
+                            experiment.threshold[:tones])
+    shots = 400
+    starts = [dsp.LANE_LEAD + experiment.spacing_cycles * shot for shot in range(shots)]
+    states = rng.integers(0, 2, size=(shots, tones))
+    adc = {}
+    for start, shot_states in zip(starts, states):
+        samples = experiment.shot_adc(0, start, [int(s) for s in shot_states])
+        for c in range(experiment.spacing_cycles):
+            adc[start + c] = [tuple(int(x) for x in samples[4 * c + k]) for k in range(4)]
+    window = dsp.WindowEvent(0, experiment.window_samples - 1, 0)
+    results = []
+    for cycle in range(starts[-1] + experiment.spacing_cycles + dsp.RESULT_DELAY):
+        windows = {t: window for t in range(tones)} if cycle + dsp.LANE_LEAD in starts else None
+        results += feedline.step(adc.get(cycle, [(0, 0)] * 4), experiment.acc(cycle)[:tones],
+                                 experiment.freq[:tones], 4 * cycle, windows)
+    assert len(results) == shots * tones
+    bits = np.array([r.bit for r in results]).reshape(shots, tones)
+    for t in range(tones):
+        errors = int((bits[:, t] != states[:, t]).sum())
+        predicted = experiment.error_probabilities(t, starts, states[:, t].astype(bool))
+        low, high = reference.binomial_bounds(shots, predicted.mean(), 0.999)
+        assert low <= errors <= high, (t, errors, predicted.sum(), low, high)

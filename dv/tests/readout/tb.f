@@ -1,0 +1,1 @@
+dv/tests/readout/rqc_readout_tb.v

@@ -1,0 +1,5 @@
+TESTS += readout
+readout_TOP := rqc_readout_tb
+readout_FILES := rtl/common.f rtl/rqc_readout.f dv/checkers/rqc_readout_chk.sv dv/tests/readout/tb.f
+readout_MODULE := test_readout
+readout_DUT := rqc_readout

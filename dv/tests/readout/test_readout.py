@@ -1,0 +1,527 @@
+"""Readout feedlines against the fixed-point model, and assignment error against the erfc prediction."""
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from rqc_model import device, dsp, reference
+
+CLOCK_PS = 2780
+LINES = 2
+TONES = 8
+QUBITS = LINES * TONES
+RESET_CYCLES = 4
+LMEM_READ_DELAY = 2
+WEIGHT_SEL = 80
+WINDOW_GAP = 16
+MARKER_LIMIT = 24
+MAX_REPORTED = 12
+SHOTS = 2000
+CONFIDENCE = 0.999
+
+WINDOW_FIELDS = (
+    ("win_pos", 2, "pos"),
+    ("win_len", 12, "len_m1"),
+    ("win_wstart", 10, "wstart"),
+    ("win_late", 1, "late"),
+    ("win_gap", 1, "gap"),
+    ("win_first", 1, "first"),
+    ("win_mask", 8, "mask"),
+    ("win_credit", 1, "credit"),
+)
+
+
+def pack(values, width):
+    word = 0
+    for n, value in enumerate(values):
+        word |= (int(value) & ((1 << width) - 1)) << (width * n)
+    return word
+
+
+def field(word, width, index, signed=False):
+    value = (word >> (width * index)) & ((1 << width) - 1)
+    return dsp.signed(value, width) if signed else value
+
+
+class ReadoutBench:
+    """Drives both feedlines and checks every result against two Feedline models."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = np.random.default_rng(seed)
+        self.failures = []
+        self.cycle = 0
+        self.freq = [0] * QUBITS
+        self.acc0 = [0] * QUBITS
+        self.timebase0 = 0
+        self.lines = []
+        self.written = {}
+        self.lmem_expect = {}
+        self.markers = []
+        self.seen_markers = []
+        self.busy_needed = [set() for _ in range(LINES)]
+        self.results = []
+        self.windows_presented = 0
+        self.adc_pool = []
+        self.last_written = {}
+
+    def fail(self, text):
+        self.failures.append(text)
+
+    async def start(self, weights, rot_cos, rot_sin, threshold, freq, acc0, weight_words=256):
+        dut = self.dut
+        self.freq = list(freq)
+        self.acc0 = list(acc0)
+        self.timebase0 = int(self.rng.integers(0, 1 << 46)) & ~3
+        self.lines = [dsp.Feedline(TONES, weights[TONES * line:TONES * (line + 1)],
+                                   rot_cos[TONES * line:TONES * (line + 1)],
+                                   rot_sin[TONES * line:TONES * (line + 1)],
+                                   threshold[TONES * line:TONES * (line + 1)])
+                      for line in range(LINES)]
+        self.write("core_rst_n", 0)
+        dut.gate_en.value = (1 << LINES) - 1
+        dut.ro_freq.value = pack(freq, 32)
+        dut.disc_cos.value = pack(rot_cos, 16)
+        dut.disc_sin.value = pack(rot_sin, 16)
+        dut.disc_thr.value = pack(threshold, 32)
+        dut.marker_valid.value = 0
+        dut.lmem_req.value = 0
+        dut.lmem_we.value = 0
+        dut.lmem_sel.value = 0
+        dut.lmem_addr.value = 0
+        dut.lmem_wdata.value = 0
+        self.drive_windows({})
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        for _ in range(RESET_CYCLES):
+            await FallingEdge(dut.clk)
+        await self.load_weights(weights, weight_words)
+
+    async def load_weights(self, weights, words):
+        ops = []
+        for q in range(QUBITS):
+            for address, value in enumerate(dsp.weight_words(weights[q])[:words]):
+                ops.append((True, WEIGHT_SEL + q, address, value))
+                self.written[(WEIGHT_SEL + q, address)] = value
+        for n in self.rng.choice(len(ops), size=24, replace=False):
+            _, sel, address, _ = ops[n]
+            ops.append((False, sel, address, 0))
+        ops.append((False, 3, 9, 0))
+        for op in ops:
+            await self.step(lmem=op)
+        for _ in range(LMEM_READ_DELAY + 1):
+            await self.step()
+
+    # One cycle
+
+    def acc(self, cycle):
+        return [(a + 4 * f * cycle) & dsp.MASK32 for a, f in zip(self.acc0, self.freq)]
+
+    async def step(self, windows=None, markers=(), adc=None, lmem=None, core_reset=False):
+        """Present the inputs of the current cycle and check its outputs.
+
+        windows maps a readout tone to a WindowEvent, adc holds the four
+        (I, Q) samples of each feedline (random when not given).
+        """
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        snapshot = self.snapshot()
+        self.write("core_rst_n", int(not core_reset))
+        if core_reset:
+            for needed in self.busy_needed:
+                needed.clear()
+        windows = windows or {}
+        if adc is None:
+            adc = self.random_adc()
+        timebase = self.timebase0 + 4 * self.cycle
+        acc = self.acc(self.cycle)
+        dut.timebase.value = timebase
+        dut.ro_acc.value = pack(acc, 32)
+        dut.adc_data.value = sum(device.pack_adc_word(adc[line]) << (96 * line) for line in range(LINES))
+        self.write("marker_valid", sum(1 << line for line in markers))
+        self.drive_windows(windows)
+        self.drive_lmem(lmem)
+        for q, event in ({} if core_reset else windows).items():
+            line = q // TONES
+            last = self.cycle + dsp.LANE_LEAD + ((event.pos + event.length - 1) >> 2)
+            self.busy_needed[line].update(range(self.cycle + 1, last + dsp.RESULT_DELAY))
+            self.windows_presented += 1
+
+        expected = {}
+        for line in range(LINES):
+            line_windows = {q - TONES * line: e for q, e in windows.items() if q // TONES == line}
+            results = self.lines[line].step(adc[line], acc[TONES * line:TONES * (line + 1)],
+                                            self.freq[TONES * line:TONES * (line + 1)], timebase,
+                                            line_windows, line in markers, core_reset)
+            for result in results:
+                expected[TONES * line + result.tone] = result
+        self.check_cycle(snapshot, expected)
+        self.cycle += 1
+
+    def random_adc(self):
+        if not self.adc_pool:
+            block = self.rng.integers(-2048, 2048, size=(1024, LINES, 4, 2)).tolist()
+            self.adc_pool = [[[tuple(sample) for sample in line] for line in cycle] for cycle in block]
+        return self.adc_pool.pop()
+
+    def write(self, name, value):
+        """Write a signal only when its value changes."""
+        if self.last_written.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.last_written[name] = value
+
+    def drive_windows(self, windows):
+        dut = self.dut
+        if not windows:
+            self.write("win_valid", 0)
+            return
+        valid = 0
+        for name, width, attribute in WINDOW_FIELDS:
+            values = self.rng.integers(0, 1 << width, QUBITS)
+            for q, event in windows.items():
+                values[q] = int(getattr(event, attribute))
+            getattr(dut, name).value = pack(values, width)
+        for q in windows:
+            valid |= 1 << q
+        self.write("win_valid", valid)
+
+    def drive_lmem(self, op):
+        dut = self.dut
+        if op is None:
+            self.write("lmem_req", 0)
+            return
+        write, sel, address, value = op
+        self.write("lmem_req", 1)
+        dut.lmem_we.value = int(write)
+        dut.lmem_sel.value = sel
+        dut.lmem_addr.value = address
+        dut.lmem_wdata.value = value if write else int(self.rng.integers(0, 1 << 62))
+        if not write:
+            self.lmem_expect[self.cycle + LMEM_READ_DELAY] = self.written.get((sel, address), 0)
+
+    # Checks
+
+    def snapshot(self):
+        """Outputs of the current cycle, read before its inputs change (every output is registered)."""
+        dut = self.dut
+        values = {name: int(getattr(dut, name).value) for name in ("lmem_rdata", "res_marker", "busy",
+                                                                 "res_valid")}
+        if values["res_valid"]:
+            for name in ("res_bit", "res_late", "res_gap", "res_i", "res_q", "res_time", "res_first",
+                         "res_mask", "res_credit"):
+                values[name] = int(getattr(dut, name).value)
+        return values
+
+    def check_cycle(self, seen_values, expected):
+        rdata = seen_values["lmem_rdata"]
+        if rdata != self.lmem_expect.get(self.cycle, 0):
+            self.fail(f"cycle {self.cycle} lmem_rdata expected {self.lmem_expect.get(self.cycle, 0):#x} "
+                      f"seen {rdata:#x}")
+        for line in range(LINES):
+            if seen_values["res_marker"] >> line & 1:
+                self.seen_markers.append((line, self.cycle))
+        for line in range(LINES):
+            if self.cycle in self.busy_needed[line] and not seen_values["busy"] >> line & 1:
+                self.fail(f"cycle {self.cycle} busy[{line}] low while a window of the line is in flight")
+                self.busy_needed[line].clear()
+
+        valid = seen_values["res_valid"]
+        expected_valid = sum(1 << q for q in expected)
+        if valid != expected_valid:
+            self.fail(f"cycle {self.cycle} res_valid expected {expected_valid:#06x} seen {valid:#06x}")
+        if not expected or not valid:
+            return
+        buses = seen_values
+        for q, result in expected.items():
+            seen = (field(buses["res_bit"], 1, q), field(buses["res_late"], 1, q),
+                    field(buses["res_gap"], 1, q), field(buses["res_i"], 32, q, True),
+                    field(buses["res_q"], 32, q, True), field(buses["res_time"], 48, q),
+                    field(buses["res_first"], 1, q), field(buses["res_mask"], 8, q),
+                    field(buses["res_credit"], 1, q))
+            want = (result.bit, int(result.late), int(result.gap), result.acc_i, result.acc_q,
+                    result.time & ((1 << 48) - 1), int(result.first), result.mask, int(result.credit))
+            self.results.append((self.cycle, q, result, seen))
+            if seen != want:
+                self.fail(f"cycle {self.cycle} tone {q} result (bit, late, gap, I, Q, time, first, mask, "
+                          f"credit) expected {want} seen {seen}")
+
+    def check_markers(self):
+        self.markers = [(line, m) for line in range(LINES) for m in self.lines[line].markers]
+        seen = list(self.seen_markers)
+        for line, marker in self.markers:
+            match = [s for s in seen if s[0] == line and marker.not_before <= s[1] <= marker.not_before
+                     + MARKER_LIMIT]
+            if match:
+                seen.remove(match[0])
+            else:
+                self.fail(f"line {line} marker presented in cycle {marker.presented} not seen from cycle "
+                          f"{marker.not_before} to {marker.not_before + MARKER_LIMIT}")
+        for line, cycle in seen:
+            self.fail(f"line {line} res_marker in cycle {cycle} without a marker in order")
+
+    def finish(self, what):
+        self.check_markers()
+        if self.failures:
+            shown = "\n  ".join(self.failures[:MAX_REPORTED])
+            more = len(self.failures) - MAX_REPORTED
+            tail = f"\n  ... and {more} more" if more > 0 else ""
+            raise AssertionError(f"{what}: {len(self.failures)} mismatches\n  {shown}{tail}")
+
+    # Stimulus
+
+    async def run(self, schedule, cycles):
+        """schedule maps a cycle offset to (windows, markers)."""
+        for offset in range(cycles):
+            windows, markers = schedule.get(offset, ({}, ()))
+            await self.step(windows, markers)
+
+    def random_window(self, pos, length=None, late=False, gap=False):
+        rng = self.rng
+        if length is None:
+            roll = rng.random()
+            if roll < 0.3:
+                length = 32
+            elif roll < 0.35:
+                length = 4096
+            else:
+                length = int(rng.integers(33, 600))
+        wstart = int(rng.integers(1000, 1024)) if rng.random() < 0.3 else int(rng.integers(1024))
+        return dsp.WindowEvent(pos, length - 1, wstart, late, gap, bool(rng.integers(2)),
+                               int(rng.integers(256)), bool(rng.integers(2)))
+
+
+def random_setup(rng):
+    weights = [[(int(i), int(q)) for i, q in rng.integers(-32768, 32768, size=(1024, 2))]
+               for _ in range(QUBITS)]
+    rot_cos = [int(x) for x in rng.integers(-32768, 32768, QUBITS)]
+    rot_sin = [int(x) for x in rng.integers(-32768, 32768, QUBITS)]
+    threshold = [int(x) for x in rng.integers(-(1 << 24), 1 << 24, QUBITS)]
+    freq = [int(x) for x in rng.integers(0, 1 << 32, QUBITS)]
+    acc0 = [int(x) for x in rng.integers(0, 1 << 32, QUBITS)]
+    return weights, rot_cos, rot_sin, threshold, freq, acc0
+
+
+async def random_bench(dut, seed):
+    bench = ReadoutBench(dut, seed)
+    await bench.start(*random_setup(bench.rng))
+    return bench
+
+
+def window_schedule(bench, cycles, rate, late_rate=0.0, gap_rate=0.0, marker_rate=0.0):
+    """Random windows that keep the window gap on every tone, plus markers."""
+    rng = bench.rng
+    free_from = [0] * QUBITS
+    schedule = {}
+    for offset in range(cycles):
+        windows = {}
+        for q in range(QUBITS):
+            if rng.random() >= rate:
+                continue
+            pos = int(rng.integers(4))
+            start = 4 * (offset + dsp.LANE_LEAD) + pos
+            if start < free_from[q]:
+                continue
+            event = bench.random_window(pos, late=rng.random() < late_rate, gap=rng.random() < gap_rate)
+            windows[q] = event
+            free_from[q] = start + event.length + WINDOW_GAP
+        markers = tuple(line for line in range(LINES) if rng.random() < marker_rate)
+        if windows or markers:
+            schedule[offset] = (windows, markers)
+    return schedule
+
+
+@cocotb.test()
+async def random_windows(dut):
+    """Random windows at every alignment and length, every result bit-exact at W + 9."""
+    bench = await random_bench(dut, 21)
+    schedule = window_schedule(bench, 3000, rate=0.02, marker_rate=0.005)
+    await bench.run(schedule, 3000 + 1100)
+    dut._log.info("%d windows, %d results checked", bench.windows_presented, len(bench.results))
+    if len(bench.results) != bench.windows_presented:
+        bench.fail(f"{bench.windows_presented} windows presented but {len(bench.results)} results expected")
+    bench.finish("random windows")
+
+
+@cocotb.test()
+async def length_limits(dut):
+    """32-sample windows at all four positions on every tone and 4,096-sample windows."""
+    bench = await random_bench(dut, 22)
+    schedule = {}
+    for q in range(QUBITS):
+        for pos in range(4):
+            offset = 12 * pos + q % 3
+            windows = schedule.setdefault(offset, ({}, ()))[0]
+            windows[q] = bench.random_window(pos, length=32)
+    for q, pos in ((0, 3), (9, 1), (14, 0), (5, 2)):
+        schedule.setdefault(60, ({}, ()))[0][q] = bench.random_window(pos, length=4096)
+    await bench.run(schedule, 60 + 1024 + 30)
+    bench.finish("length limits")
+
+
+@cocotb.test()
+async def full_scale_accumulation(dut):
+    """4,096-sample windows of a full-scale square tone matched to full-scale complex weights."""
+    bench = ReadoutBench(dut, 23)
+    rng = bench.rng
+    weights = [[(32767, 32767)] * 1024 for _ in range(QUBITS)]
+    freq = [int(x) for x in rng.integers(0, 1 << 32, QUBITS)]
+    acc0 = [int(x) for x in rng.integers(0, 1 << 32, QUBITS)]
+    rotation = [32767] * QUBITS
+    await bench.start(weights, rotation, [0] * QUBITS, [0] * QUBITS, freq, acc0)
+    start = bench.cycle + 10
+    windows = {q: dsp.WindowEvent(q % 4, 4095, 0, first=True, mask=1 << (q % 8)) for q in range(QUBITS)}
+    for _ in range(1024 + 20):
+        cycle = bench.cycle
+        adc = []
+        for line in range(LINES):
+            q = TONES * line + line
+            samples = []
+            for k in range(4):
+                phase = (bench.acc(cycle)[q] + k * freq[q]) & dsp.MASK32
+                angle = 2 * np.pi * phase / 2.0**32 + np.pi / 4
+                samples.append((2047 if np.cos(angle) >= 0 else -2048, 2047 if np.sin(angle) >= 0 else -2048))
+            adc.append(samples)
+        await bench.step(windows if cycle == start - dsp.LANE_LEAD else None, (), adc)
+    biggest = max((max(abs(r.acc_i), abs(r.acc_q)) for _, _, r, _ in bench.results), default=0)
+    dut._log.info("largest accumulator %d (%.3f of the 32-bit range)", biggest, biggest / 2**31)
+    if biggest < 2**29:
+        bench.fail(f"the largest accumulator reached only {biggest}")
+    bench.finish("full-scale accumulation")
+
+
+@cocotb.test()
+async def muted_windows(dut):
+    """Late and gap windows complete at their end with zero accumulators and their flag."""
+    bench = await random_bench(dut, 24)
+    schedule = {}
+    for q in range(QUBITS):
+        pos = q % 4
+        offset = 3 * q
+        schedule.setdefault(offset, ({}, ()))[0][q] = bench.random_window(pos, length=64 + q, late=True)
+        running = offset + 40
+        schedule.setdefault(running, ({}, ()))[0][q] = bench.random_window(pos, length=200)
+        overlap = running + 10 + q % 3
+        schedule.setdefault(overlap, ({}, ()))[0][q] = bench.random_window((pos + 1) % 4, length=48,
+                                                                            gap=True)
+    await bench.run(schedule, 3 * QUBITS + 40 + 80 + 40)
+    muted = [r for _, _, r, _ in bench.results if r.late or r.gap]
+    if len(muted) != 2 * QUBITS:
+        bench.fail(f"{len(muted)} muted results expected by the model, the stimulus has {2 * QUBITS}")
+    bench.finish("muted windows")
+
+
+@cocotb.test()
+async def markers_after_results(dut):
+    """A shot marker leaves after the results of every window that entered before it."""
+    bench = await random_bench(dut, 25)
+    schedule = {}
+    for shot in range(6):
+        base = 80 * shot
+        for q in range(QUBITS):
+            if bench.rng.random() < 0.7:
+                schedule.setdefault(base + q % 5, ({}, ()))[0][q] = bench.random_window(
+                    int(bench.rng.integers(4)), length=int(bench.rng.integers(32, 200)))
+        schedule.setdefault(base + 6, ({}, ()))
+        schedule[base + 6] = (schedule[base + 6][0], (0, 1))
+    schedule.setdefault(500, ({}, ()))
+    schedule[500] = ({}, (0,))
+    await bench.run(schedule, 560)
+    modelled = sum(len(line.markers) for line in bench.lines)
+    if modelled != 13:
+        bench.fail(f"{modelled} markers reached the model, the stimulus has 13")
+    bench.finish("markers")
+
+
+@cocotb.test()
+async def core_reset_mid_window(dut):
+    """A core reset drops every window in flight, and a window right after it runs normally."""
+    bench = await random_bench(dut, 26)
+    schedule = window_schedule(bench, 300, rate=0.05)
+    await bench.run(schedule, 300)
+    in_flight = sum(len(active) for line in bench.lines for active in line.active)
+    if in_flight == 0:
+        bench.fail("no window was in flight at the core reset")
+    for _ in range(4):
+        await bench.step({3: bench.random_window(1, length=40)}, core_reset=True)
+    clear = dsp.LANE_LEAD + 4 + WINDOW_GAP // 4
+    after = {offset + clear: entry for offset, entry in window_schedule(bench, 200, rate=0.03).items()}
+    after[0] = ({q: bench.random_window(q % 4, length=32) for q in range(QUBITS)}, ())
+    await bench.run(after, 200 + 1100)
+    dut._log.info("%d windows in flight at the core reset", in_flight)
+    bench.finish("core reset")
+
+
+def device_responses(rng):
+    """State responses per readout tone, with separations that give error rates of 0.4% to 17%."""
+    responses = []
+    for q in range(QUBITS):
+        separation = 25 + 3 * q
+        axis = rng.uniform(0, 2 * np.pi)
+        centre = 40 * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        half = separation / 2 * np.exp(1j * axis)
+        responses.append((centre - half, centre + half))
+    return responses
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def assignment_error(dut):
+    """2,000 shots of 32-cycle windows on the device's noisy tones match the erfc prediction."""
+    rng = np.random.default_rng(31)
+    dev = device.Device(seed=32, response=device_responses(rng), noise_sigma=150.0)
+    experiment = device.ReadoutExperiment(dev)
+    bench = ReadoutBench(dut, 33)
+    window_words = experiment.window_samples // 4
+    weights = [[(experiment.weight, 0)] * 1024 for _ in range(QUBITS)]
+    await bench.start(weights, experiment.rot_cos, experiment.rot_sin, experiment.threshold,
+                      experiment.freq, experiment.acc0, weight_words=window_words)
+
+    first = bench.cycle + dsp.LANE_LEAD + 2
+    shots = []
+    adc_stream = {}
+    for shot in range(SHOTS):
+        start = first + shot * experiment.spacing_cycles
+        states = [int(s) for s in rng.integers(0, 2, QUBITS)]
+        shots.append((start, states))
+        for line in range(LINES):
+            samples = experiment.shot_adc(line, start, states[TONES * line:TONES * (line + 1)])
+            for c in range(experiment.spacing_cycles):
+                adc_stream.setdefault(start + c, [None] * LINES)[line] = [
+                    (int(samples[4 * c + k][0]), int(samples[4 * c + k][1])) for k in range(4)]
+    presents = {start - dsp.LANE_LEAD: shot for shot, (start, _) in enumerate(shots)}
+    quiet = [[(0, 0)] * 4 for _ in range(LINES)]
+    last = shots[-1][0] + experiment.spacing_cycles + dsp.RESULT_DELAY + 4
+    while bench.cycle < last:
+        cycle = bench.cycle
+        windows = {}
+        if cycle in presents:
+            windows = {q: dsp.WindowEvent(0, experiment.window_samples - 1, 0, first=q % TONES == 0,
+                                          mask=0xFF, credit=True) for q in range(QUBITS)}
+        await bench.step(windows, (), adc_stream.get(cycle, quiet))
+
+    by_start = {start: states for start, states in shots}
+    errors = np.zeros(QUBITS)
+    predicted = np.zeros(QUBITS)
+    counted = np.zeros(QUBITS)
+    windows = [[] for _ in range(QUBITS)]
+    for cycle, q, result, seen in bench.results:
+        start = cycle - dsp.RESULT_DELAY - experiment.window_cycles + 1
+        excited = by_start[start][q]
+        errors[q] += seen[0] != excited
+        windows[q].append((start, excited))
+        counted[q] += 1
+    for q in range(QUBITS):
+        if windows[q]:
+            starts, excited = zip(*windows[q])
+            predicted[q] = experiment.error_probabilities(q, starts, excited).sum()
+    for q in range(QUBITS):
+        if counted[q] != SHOTS:
+            bench.fail(f"tone {q}: {int(counted[q])} results for {SHOTS} shots")
+            continue
+        probability = predicted[q] / SHOTS
+        low, high = reference.binomial_bounds(SHOTS, probability, CONFIDENCE)
+        dut._log.info("tone %2d: %4d errors, erfc predicts %.1f, bounds %d to %d", q, errors[q],
+                      predicted[q], low, high)
+        if not low <= errors[q] <= high:
+            bench.fail(f"tone {q}: {int(errors[q])} assignment errors in {SHOTS} shots, erfc predicts "
+                       f"{predicted[q]:.1f} with {CONFIDENCE:.1%} bounds {low} to {high}")
+    bench.finish("assignment error")
