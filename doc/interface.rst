@@ -437,7 +437,7 @@ Core states
 -----------
 
 The core is STOPPED after either reset. RUN loads the PC from START_PC, sets
-the timeline cursor to ``TIMEBASE + 4 * 24`` (the rebase lead, 24 cycles) of
+the timeline cursor to ``TIMEBASE + 4 * 48`` (the rebase lead, 48 cycles) of
 the cycle the run takes effect, captures it in CURSOR_START, and the state
 becomes RUNNING. HALT or an error halts it (HALTED); STOP stops it (STOPPED).
 On a halt or stop the pipeline stops fetching and discards instructions after
@@ -752,9 +752,10 @@ The lane timing constants are in cycles before an event's cycle ``C``.
      - A window whose last sample is in ADC cycle ``W`` writes its result
        register so that it is seen from cycle ``W + 10``
    * - Rebase lead
-     - 24
+     - 48
      - RUN and each shot boundary move the cursor to at least
-       ``TIMEBASE + 96`` samples
+       ``TIMEBASE + 192`` samples. This leaves the pipeline and issue about
+       36 cycles to write the first events before the minimum lead
    * - Window gap
      - 16 samples
      - Minimum gap between windows on one readout tone
@@ -957,12 +958,140 @@ RECORD_DROP. At the end of a core reset the free credit count is set to the
 FIFO's free entries, and records of windows cancelled by the reset are never
 written.
 
+Accumulation
+------------
+
+Results also keep statistics over whole shots: per-qubit excited counts, a
+histogram of 1,024 bins over up to ten chosen qubits, and per-tone sums of the
+window I and Q values with the number of windows summed. The host reads them as
+a snapshot. A snapshot holds the shots from the previous snapshot's boundary up
+to its own boundary, so consecutive snapshots cover consecutive shots with none
+lost or repeated, and the host adds them up for totals. Counting goes on while
+the host reads a snapshot.
+
+Shot bits
+~~~~~~~~~
+
+Shots are numbered from zero after ``rst_n`` in the order they close, so shot
+``s`` is the one that makes ``SHOT_COUNT`` step from ``s`` to ``s + 1``. Each
+feedline keeps, per tone, the bit of the last window of that tone that reported
+since the feedline's previous marker, or 0 if none did. When the marker passes,
+these eight bits are the feedline's bits of the shot. A window that reports in
+the cycle of its feedline's marker belongs to the next shot. When a shot
+closes, bit ``q`` of its 16 bits is the bit of qubit ``q`` (feedline ``q/8``,
+tone ``q%8``). Then the excited count of every qubit whose bit is 1 steps, and
+the histogram bin chosen by HIST_CFG steps.
+
+Bit ``k`` of the bin number is the shot bit of qubit ``SEL[k]`` for ``k`` below
+``COUNT``, and 0 otherwise. A COUNT above 10 acts as 10. For example, with
+``SEL[0] = 3``, ``SEL[1] = 9`` and ``COUNT = 2``, a shot with qubit 3 excited
+and qubit 9 not counts in bin 1, and a shot with both excited counts in bin 3.
+A HIST_CFG write applies to the shots counted after it (a shot counted while
+the write is made may use either value) and clears nothing, so the host
+normally writes HIST_CFG and then CLEAR.
+
+IQ sums
+~~~~~~~
+
+Each readout tone (qubit ``q``) sums the ``I`` and ``Q`` of its windows,
+sign-extended to 64 bits, and counts them. Windows that report with the late or
+gap flag are left out. A window belongs to the snapshot in which its feedline
+passes the boundary after it. On a feedline the boundary is the cycle in which
+it passes the marker of the snapshot's last shot, so windows that report in
+that cycle or later belong to the next snapshot. When the boundary is chosen
+after both feedlines have passed that marker (see below), nothing has reported
+since, and the same rule holds.
+
+Snapshots
+~~~~~~~~~
+
+Writing TAKE to SNAPSHOT starts a snapshot. READY clears and BUSY is set. The
+block first clears the histogram copy that held the previous snapshot, which
+takes 512 cycles, and then chooses the boundary ``E``. If both feedlines have
+passed the same number of markers ``N`` and no window has reported on either
+since its last marker, ``E = N``. Otherwise ``E`` is one more than the larger
+number of markers passed, counting markers in that cycle, which is the next
+marker of the leading feedline. When shot ``E - 1`` has closed and has been
+counted, the snapshot holds exactly the shots from the previous ``END`` (zero
+after ``rst_n``) to ``E - 1``, END reads ``E``, BUSY clears and READY is set.
+A snapshot waits for its boundary, so a host that wants the last shots of a
+program must let the program close them with QSHOT.
+
+Writing CLEAR does the same, but the shots up to the boundary are discarded
+and READY stays clear. TAKE and CLEAR in one write act as CLEAR. A write of
+TAKE or CLEAR while BUSY is set is ignored. Every snapshot word (END,
+SNAP_SHOTS, EXCITED, the IQ words and the histogram window) reads zero while
+READY is clear.
+
+Counting takes one shot a cycle, or one in two cycles while consecutive shots
+fall into different bins with the same low bin bit. A feedline holds the bits
+of up to 16 shots that it has closed but that are not counted yet, because the
+other feedline has not closed them or counting is behind. A shot whose marker
+passes while its feedline already holds 16, or while an earlier shot of that
+feedline is lost and not yet counted, is lost. A lost shot closes as usual and
+counts in LOST, but neither its excited counts nor its histogram bin. Its
+windows stay in the IQ sums. In every snapshot ``COUNTED + LOST`` is END less
+the previous END.
+
+All counts, bins, COUNTED, LOST and END are 32 bits and wrap modulo 2^32, and
+the I and Q sums wrap modulo 2^64.
+
+``rst_n`` zeroes the statistics, the snapshot, HIST_CFG, READY and BUSY, and
+the block then clears both histogram copies in 512 cycles. Shots that close
+meanwhile wait and are counted afterwards, within the 16-shot limit above. A
+core reset keeps the statistics, the snapshot, HIST_CFG and a snapshot in
+progress with its boundary. It drops each feedline's open shot and a shot that
+only one feedline has closed, as for SHOT_COUNT. Windows of those shots that
+have already been summed stay in the IQ sums.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x120
+     - HIST_CFG
+     - RW
+     - [39:0] SEL, ten qubit numbers, ``SEL[k]`` at ``[4k+3:4k]``,
+       [43:40] COUNT
+   * - 0x128
+     - SNAPSHOT
+     - RW
+     - Write: [0] TAKE, [1] CLEAR (write 1). Read: [0] READY, [1] BUSY,
+       [63:32] END
+   * - 0x130
+     - SNAP_SHOTS
+     - RO
+     - [31:0] COUNTED (shots counted), [63:32] LOST
+   * - 0x200 + 8q
+     - EXCITED[q]
+     - RO
+     - [31:0] shots with qubit ``q`` excited
+   * - 0x400 + 0x20q
+     - IQ_I[q]
+     - RO
+     - [63:0] sum of ``I`` of readout tone ``q``
+   * - 0x408 + 0x20q
+     - IQ_Q[q]
+     - RO
+     - [63:0] sum of ``Q``
+   * - 0x410 + 0x20q
+     - IQ_WINDOWS[q]
+     - RO
+     - [31:0] windows summed
+
+Bin ``b`` of the snapshot is the 32-bit word at ``0x06000 + 4b``, so the 64-bit
+word at ``0x06000 + 8w`` holds bin ``2w`` in its low half and bin ``2w + 1`` in
+its high half.
+
 Shots and commits
 -----------------
 
 QSHOT writes a shot marker into both acquisition queues at the cursor. A
 shot closes when both feedlines' markers have passed every earlier window.
-Then issue moves the cursor to at least ``TIMEBASE + 96``. Before it does,
+Then issue moves the cursor to at least ``TIMEBASE + 192``. Before it does,
 issue stalls while fewer credits are free than RECORD_CFG asks, and while a
 commit is pending it stalls until the block's timeline is drained, the commit
 copy runs and the version steps.

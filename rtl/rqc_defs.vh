@@ -32,7 +32,7 @@
 `define RQC_LANE_LEAD         8
 `define RQC_ENTRY_LEAD        10
 `define RQC_RESULT_LATENCY    10
-`define RQC_REBASE_LEAD       24
+`define RQC_REBASE_LEAD       48
 `define RQC_WINDOW_GAP        16
 
 // Queue and arm stage
@@ -405,5 +405,43 @@
 
 // Slot copy of an entry's payload, up to the pulse's flat top
 `define RQC_TL_PAYLOAD_W      51
+
+// ---------------------------------------------------------------------------
+// Results statistics
+// ---------------------------------------------------------------------------
+
+// Results window offsets of the statistics
+`define RQC_RES_SNAP_SHOTS    12'h130
+`define RQC_RES_EXCITED_STRIDE 12'h008
+`define RQC_RES_IQ_STRIDE     12'h020
+`define RQC_RES_IQ_I          12'h000
+`define RQC_RES_IQ_Q          12'h008
+`define RQC_RES_IQ_WINDOWS    12'h010
+
+// HIST_CFG: ten 4-bit qubit numbers, bin bit k from [4k+3:4k], and the count
+`define RQC_RES_HIST_SEL      39:0
+`define RQC_RES_HIST_COUNT    43:40
+
+// SNAPSHOT: TAKE and CLEAR are written, READY, BUSY and END are read
+`define RQC_RES_SNAP_TAKE     0
+`define RQC_RES_SNAP_CLEAR    1
+`define RQC_RES_SNAP_READY    0
+`define RQC_RES_SNAP_BUSY     1
+`define RQC_RES_SNAP_END      63:32
+
+// SNAP_SHOTS, EXCITED[q] and IQ windows
+`define RQC_RES_SNAP_COUNTED  31:0
+`define RQC_RES_SNAP_LOST     63:32
+`define RQC_RES_EXCITED_COUNT 31:0
+`define RQC_RES_IQ_COUNT      31:0
+
+// Sizes and widths
+`define RQC_HIST_BINS         1024
+`define RQC_HIST_BIN_W        10
+`define RQC_HIST_MAX_QUBITS   10
+`define RQC_HIST_BANK_DEPTH   512
+`define RQC_STATS_LAG_DEPTH   16
+`define RQC_STATS_COUNT_W     32
+`define RQC_STATS_IQ_SUM_W    64
 
 `endif

@@ -168,7 +168,7 @@ class TopModel:
     (I, Q) samples a feedline presents in a cycle. Cycles are timebase
     cycles (``timebase >> 2``).
 
-    The run starts in the cycle whose timebase is ``cursor_start - 96``.
+    The run starts in the cycle whose timebase is ``cursor_start - 4 * REBASE_LEAD``.
     Issue timing is not part of the specification, so entries are written
     to the queues at a lower bound of their real write cycle. The model marks
     an event late only when it is late even then; ``tight`` lists events that

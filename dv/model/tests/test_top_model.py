@@ -178,6 +178,7 @@ def test_own_qubit_condition_splits_and_resets_every_qubit():
         assert [register >> 8 for register in expected.registers[:4]] == [3, 2, 2, 2]
         assert expected.scratchpad[:4] == expected.registers[:4]
         assert sum(expected.unresolved_count) == 0 and sum(expected.late_count) == 0
+        assert expected.errors == {"HALT"}
         played = sorted(pulse.tone for pulse in expected.pulses if pulse.lane == 0 and pulse.start == programs.X180_START)
         assert played == sorted(qubit for qubit in range(4) if first_round >> qubit & 1)
     assert excited == {0, 1, 2, 3}

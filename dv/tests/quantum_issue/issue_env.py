@@ -14,11 +14,12 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from rqc_model.asm import OpEntry
+from rqc_model.timeline import REBASE_LEAD
 from rqc_model.isa import FifoEntry
 from rqc_model.issue import NUM_LANES, Issue, QueueEvent
 
 CLOCK_PS = 2780
-REBASE_SAMPLES = 96
+REBASE_SAMPLES = 4 * REBASE_LEAD
 ACQ_LANES = (22, 23)
 QUEUE_DEPTH = 32
 

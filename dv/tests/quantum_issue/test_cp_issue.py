@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from rqc_model import asm, isa
 from rqc_model.issue import Issue, QueueEvent
 from test_quantum_issue import MEAS, X90, Z90, Z180, Z270, make_table, partition
+from issue_env import REBASE_SAMPLES
 
 CLOCK_PS = 2780
 
@@ -142,7 +143,7 @@ async def layer_rate_from_fetch(dut):
     bench = Bench(dut, program, table)
     await bench.start()
     await bench.run_to_halt()
-    steps, _ = expected_steps(program, table, bench.run_timebase + 96)
+    steps, _ = expected_steps(program, table, bench.run_timebase + REBASE_SAMPLES)
     faults = compare(bench, steps)
     assert not faults, "\n".join(faults[:10])
     starts = [cycle for index, (cycle, _) in enumerate(bench.writes) if index % 4 == 0]
@@ -196,7 +197,7 @@ async def measure_and_fetch(dut):
         return core, core.run()
 
     core, result = run_model()
-    model = Issue(table, cursor=bench.run_timebase + 96)
+    model = Issue(table, cursor=bench.run_timebase + REBASE_SAMPLES)
     model.expand(result.fifo)
     faults = compare(bench, [step for step in model.steps if step.events])
     regs = [int(dut.u_classical.u_regfile.regs_reg[index].value) for index in range(1, 6)]
