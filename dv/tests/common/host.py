@@ -1,5 +1,6 @@
 """Host driver: the block's AXI windows, loading, commit, SYNC and RUN."""
 
+import logging
 import random
 
 from cocotb.triggers import ClockCycles
@@ -95,6 +96,7 @@ class Host:
     def __init__(self, dut, clock, reset):
         self.dut = dut
         self.clock = clock
+        logging.getLogger(f"cocotb.{dut._name}.s_axi").setLevel(logging.WARNING)
         self.axi = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), clock, reset, reset_active_level=False)
 
     def backpressure(self, seed, busy=0.3):
@@ -144,8 +146,9 @@ class Host:
         await self.write(PROGRAM + 4 * base, data)
 
     async def load_scratchpad(self, words):
-        for address, word in sorted(words.items()):
-            await self.write(SCRATCHPAD + 4 * address, (word & 0xFFFFFFFF).to_bytes(4, "little"))
+        """Write the whole scratchpad, zero where ``words`` has no entry, since it powers up undefined."""
+        image = [words.get(address, 0) & 0xFFFFFFFF for address in range(1024)]
+        await self.write(SCRATCHPAD, b"".join(word.to_bytes(4, "little") for word in image))
 
     async def load_opcode_table(self, table):
         data = b"".join((entry if isinstance(entry, int) else entry.encode()).to_bytes(32, "little") for entry in table)

@@ -14,6 +14,7 @@ RESET_OPCODES = dict(BELL_OPCODES, X180=0x05)
 Y90_START = 0
 YM90_START = 32
 X180_START = 64
+X180_LENGTH = 240
 DRIVE_LENGTH = 24
 READOUT_LENGTH = 32
 READOUT_FLAT = 96
@@ -45,14 +46,16 @@ def readout_drive(length=READOUT_LENGTH, level=6000):
 def drive_envelope():
     """A tone's envelope memory: Y90 at 0, Y-90 at 32, X180 at 64, zero elsewhere.
 
-    X180 is the Y90 shape twice, turned onto the I axis, so its area is
-    exactly twice the Y90 area.
+    X180 is a long, low Gaussian on the I axis with twice the Y90 area, so
+    four of them on one line stay clear of saturation.
     """
     envelope = [(0, 0)] * dsp.ENV_SAMPLES
     envelope[Y90_START : Y90_START + DRIVE_LENGTH] = gaussian_drive(+1)
     envelope[YM90_START : YM90_START + DRIVE_LENGTH] = gaussian_drive(-1)
-    x90 = [(q, -i) for i, q in gaussian_drive(+1)]
-    envelope[X180_START : X180_START + 2 * DRIVE_LENGTH] = x90 + x90
+    target = 2 * sum(q for _, q in gaussian_drive(+1))
+    shape = [math.exp(-0.5 * ((n - (X180_LENGTH - 1) / 2) / 40.0) ** 2) for n in range(X180_LENGTH)]
+    scale = target / sum(shape)
+    envelope[X180_START : X180_START + X180_LENGTH] = [(int(round(scale * value)), 0) for value in shape]
     return envelope
 
 
@@ -116,7 +119,7 @@ def active_reset_setup():
     setup = bell_setup()
     setup.program = asm.assemble((CASES / "active_reset.asm").read_text(), RESET_OPCODES)
     setup.opcode_table[RESET_OPCODES["X180"]] = OpEntry(
-        xy_pulse_en=1, xy_start=X180_START, xy_len=2 * DRIVE_LENGTH, xy_amp=0xFFFF
+        xy_pulse_en=1, xy_start=X180_START, xy_len=X180_LENGTH, xy_amp=0xFFFF
     )
     for tone in range(4):
         setup.tone_envelopes[tone] = drive_envelope()
