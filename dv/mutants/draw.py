@@ -26,7 +26,7 @@ UNITS = {
     "classical": ("rqc_classical rqc_alu rqc_decode rqc_regfile rqc_loop_counters", "classical"),
     "quantum_issue": ("rqc_quantum_issue rqc_issue_fifo rqc_issue_expand rqc_issue_group", "quantum_issue"),
     "timeline": ("rqc_timeline rqc_timebase rqc_event_queue rqc_arm_stage rqc_lane_counters "
-                 "rqc_tone_merge rqc_window_merge rqc_phase_merge rqc_pulse_merge", "timeline"),
+                 "rqc_window_merge rqc_phase_merge rqc_pulse_merge", "timeline"),
     "tone_synth": ("rqc_tone_synth rqc_phase_acc rqc_sincos rqc_tone_player rqc_tone_mix rqc_tone_phase",
                    "tone_synth"),
     "flux": ("rqc_flux rqc_flux_channel", "flux"),
@@ -70,9 +70,14 @@ def candidate(text):
                 r"begin|end|else|endcase|endgenerate|generate|default:|\)|\(|assert|property|function|"
                 r"endfunction)\b", stripped):
         return False
-    if re.match(r"^\.\w+\s*\(", stripped):
+    if re.match(r"^\.\w+\s*\(", stripped) or re.match(r"^for\s*\(", stripped):
         return False
     return "=" in stripped or stripped.startswith("if") or stripped.startswith("else if")
+
+
+def bracket_depth(code, position):
+    """Nesting depth of [] and replication {N{ at a position, to skip widths and selects."""
+    return code[:position].count("[") - code[:position].count("]")
 
 
 def operator_for(text):
@@ -80,6 +85,8 @@ def operator_for(text):
     for name, pattern, replacement in OPERATORS:
         for match in re.finditer(pattern, code):
             start, end = match.span()
+            if bracket_depth(code, start) > 0:
+                continue
             new_code = code[:start] + replacement + code[end:]
             return name, new_code
     return None, None
@@ -109,7 +116,14 @@ def main():
                 name, new = operator_for(text)
                 if name is None or (f"rtl/{module}.v", text.split("//")[0]) in taken:
                     continue
-                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "datapath"
+                code = text.split("//")[0]
+                if CONTROL_WORDS.search(code):
+                    kind = "control"
+                elif re.search(r"(<=|=)\s*[^;]*[-+*^&|~?]|>>>|<<", code) and not re.search(
+                        r"(<=|=)\s*\{?\s*\w*\s*\{?\d*'[bdh]\w*\}*\s*;", code):
+                    kind = "datapath"
+                else:
+                    continue
                 pools[kind].append((unit, f"rtl/{module}.v", number, text.split("//")[0], name, new, test))
 
     drawn = []
