@@ -16,7 +16,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-FIELDS = ["id", "unit", "file", "kind", "operator", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "file", "line", "nth", "kind", "operator", "old", "new", "test", "waiver"]
 
 # unit -> (files, test that should catch a fault in it)
 UNITS = {
@@ -110,7 +110,8 @@ def main():
             path = ROOT / "rtl" / f"{module}.v"
             if not path.exists():
                 continue
-            for number, text in enumerate(path.read_text().splitlines(), 1):
+            lines = path.read_text().splitlines()
+            for number, text in enumerate(lines, 1):
                 if not candidate(text):
                     continue
                 name, new = operator_for(text)
@@ -124,7 +125,8 @@ def main():
                     kind = "datapath"
                 else:
                     continue
-                pools[kind].append((unit, f"rtl/{module}.v", number, text.split("//")[0], name, new, test))
+                nth = sum(1 for other in lines[:number - 1] if other.split("//")[0] == code) + 1
+                pools[kind].append((unit, f"rtl/{module}.v", number, nth, code, name, new, test))
 
     drawn = []
     for kind in ("control", "datapath"):
@@ -139,8 +141,9 @@ def main():
         drawn += [(kind, pools[kind][int(index)]) for index in picks]
 
     next_id = len(rows) + 1
-    for kind, (unit, file, number, old, name, new, test) in drawn:
-        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "kind": kind, "operator": name,
+    for kind, (unit, file, number, nth, old, name, new, test) in drawn:
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number, "nth": nth,
+                     "kind": kind, "operator": name,
                      "old": old, "new": new, "test": test, "waiver": ""})
         next_id += 1
 

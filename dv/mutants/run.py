@@ -28,9 +28,10 @@ def apply(row, tree):
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     hits = [index for index, text in enumerate(lines) if text.split("//")[0].rstrip("\n") == row["old"]]
-    if len(hits) != 1:
-        return f"line found {len(hits)} times"
-    index = hits[0]
+    nth = int(row.get("nth") or 1)
+    if len(hits) < nth:
+        return f"line found {len(hits)} times, occurrence {nth} wanted"
+    index = hits[nth - 1]
     comment = lines[index][len(row["old"]):]
     lines[index] = row["new"] + comment
     path.write_text("".join(lines))
