@@ -92,11 +92,13 @@ def test_cut_and_back_to_back():
     out = play(line, {0: ({0: dsp.PulseEvent(1, 0, 7, 65535, 0)}, {}),
                       2: ({0: dsp.PulseEvent(0, 0, 6, 65535, 0)}, {}),
                       3: ({0: dsp.PulseEvent(1, 0, 9, 65535, 0)}, {})}, 20)
+    # The third pulse comes in the cycle after the second one's start, so the
+    # pulse-spacing rule drops it and reports it when it reaches the lane
     cuts = [(c, o.cuts) for c, o in enumerate(out) if o.cuts]
-    assert cuts == [(11, [0])]
+    assert cuts == [(3, [0])]
     flat = [s for o in out for s in o.samples]
     active = [n for n, s in enumerate(flat) if s != (0, 0)]
-    assert active == list(range(33, 45 + 9))
+    assert active == list(range(33, 46))
 
 
 def test_frame_update_on_first_sample():
@@ -123,11 +125,15 @@ def check_line_against_double(tones, seed):
     freq = [int(f) for f in rng.integers(0, 1 << 32, tones)]
     line = dsp.ToneLine(tones, envs, freq=freq, amp=[65535] * tones)
     schedule = {}
+    last_pulse = [-2] * tones
     for c in range(300):
         pulses = {}
         phases = {}
         for tone in range(tones):
-            if rng.random() < 0.08:
+            # At least two cycles apart, so the spacing rule drops nothing and
+            # the double sum plays the same pulses
+            if c - last_pulse[tone] >= 2 and rng.random() < 0.08:
+                last_pulse[tone] = c
                 pulses[tone] = dsp.PulseEvent(int(rng.integers(4)), int(rng.integers(2048)),
                                               int(rng.integers(1, 100)), 65535 // tones,
                                               int(rng.integers(0, 20)))

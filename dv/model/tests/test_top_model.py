@@ -3,11 +3,12 @@ import pytest
 import programs
 from rqc_model import asm, device, dsp
 from rqc_model.issue import EV_PHASE, EV_PULSE
+from rqc_model.timeline import REBASE_LEAD
 from rqc_model.top import DeviceLoop, Record, TopModel
 
 SYNC_CYCLE = 1000
 RUN_CYCLE = 1100
-CURSOR_START = 4 * RUN_CYCLE + 96
+CURSOR_START = 4 * (RUN_CYCLE + REBASE_LEAD)
 
 
 def bell(seed=3, deterministic=True):

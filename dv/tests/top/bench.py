@@ -46,7 +46,7 @@ class TopBench:
         dut.sync_in.value = 0
         dut.test_mode.value = 0
         dut.adc_data.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
         cocotb.start_soon(self._cycles())
         await ClockCycles(dut.clk, reset_cycles)
         await FallingEdge(dut.clk)
