@@ -262,7 +262,7 @@ module rqc_csr (
   assign run_pulse      = run_pulse_reg;
   assign stop_pulse     = stop_pulse_reg;
   assign start_pc       = start_pc_reg;
-  assign core_rst_n     = core_rst_n_reg;
+  assign core_rst_n     = core_rst_n_reg & rst_n;
   assign commit_pending = commit_pending_reg;
   assign sync_arm       = sync_arm_reg;
   assign epoch          = epoch_reg;
