@@ -8,6 +8,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from rqc_model.top import Calibration
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 1000
+
 CAL_SHADOW = 0x01000
 CAL_ACTIVE = 0x01800
 OPTABLE = 0x02000
@@ -235,7 +238,7 @@ class Bench:
             await self.write(CAL_SHADOW + offset, value)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def shadow_stays_out_of_active_until_commit(dut):
     """Random registers and table: nothing reaches the active copy before a commit, and the copy is exact."""
     bench = Bench(dut)
@@ -270,7 +273,7 @@ async def shadow_stays_out_of_active_until_commit(dut):
     await bench.check_read(CAL_ACTIVE + 0x8)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def commit_waits_for_a_safe_point(dut):
     """A commit needs a drained timeline and a stopped core or a shot boundary; the copy takes 257 cycles."""
     bench = Bench(dut)
@@ -300,7 +303,7 @@ async def commit_waits_for_a_safe_point(dut):
     assert int(dut.version.value) == 2
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def writes_during_a_copy_land_after_it(dut):
     """Shadow writes that arrive during the copy wait for it; one taken as the copy starts is in it."""
     bench = Bench(dut)
@@ -360,7 +363,7 @@ async def writes_during_a_copy_land_after_it(dut):
     await bench.check_table([5])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def opcode_reads_every_cycle(dut):
     """Issue reads one entry a cycle with data the cycle after, between commits."""
     bench = Bench(dut)

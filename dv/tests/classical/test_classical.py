@@ -14,6 +14,9 @@ from classical_env import MEAS_OPCODE, ClassicalEnv, compare, run_model
 from program_gen import Generator
 from rqc_model import asm, isa
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 400
+
 
 async def check_program(env, text, label, start_pc=0, spad=None):
     program = asm.assemble(text)
@@ -52,7 +55,7 @@ async def run_cases(dut, cases, **kwargs):
     assert not faults, "\n".join(faults[:30])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def alu_and_immediates(dut):
     """Every ALU function and immediate form on edge values."""
     cases = []
@@ -94,7 +97,7 @@ async def alu_and_immediates(dut):
     await run_cases(dut, cases, ready_prob=1.0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def forwarding(dut):
     """A result used one, two, three and four instructions later, by every consumer."""
     consumers = [
@@ -140,7 +143,7 @@ async def forwarding(dut):
     await run_cases(dut, padded, ready_prob=0.8)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def loads_and_branches_in_load_shadow(dut):
     """Load followed by uses at each distance, and branches on a loaded value."""
     cases = []
@@ -158,7 +161,7 @@ async def loads_and_branches_in_load_shadow(dut):
     await run_cases(dut, cases, ready_prob=0.9)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def branches_and_jumps(dut):
     """Every branch condition taken and not taken, JAL and JALR links."""
     pairs = [(0, 0), (1, 2), (2, 1), (0xFFFFFFFF, 1), (1, 0xFFFFFFFF), (0x80000000, 0x7FFFFFFF), (5, 5)]
@@ -178,7 +181,7 @@ async def branches_and_jumps(dut):
     await run_cases(dut, cases, ready_prob=0.7)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def loops(dut):
     """Nested loops, counts of zero and one, LSETR and LGET."""
     cases = [
@@ -198,7 +201,7 @@ async def loops(dut):
     await run_cases(dut, cases, ready_prob=0.6)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def quantum_stream(dut):
     """Bundles, waits, masks and shots reach the FIFO in order under heavy backpressure."""
     text = """
@@ -232,7 +235,7 @@ async def quantum_stream(dut):
     assert not faults, "\n".join(faults)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def result_fetch(dut):
     """FMR stalls until issue is idle and the result count has caught up."""
     text = """
@@ -275,7 +278,7 @@ async def result_fetch(dut):
     assert slow > fast + 50, f"result fetch did not wait: {slow} cycles slow against {fast} fast"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def halts_and_errors(dut):
     """Illegal words and scratchpad faults halt with the right PC and cause, with no store."""
     cases = [
@@ -304,7 +307,7 @@ async def halts_and_errors(dut):
     assert not faults, "\n".join(faults[:30])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def timing(dut):
     """Cycle counts against the specification's pipeline timing."""
     env = await fresh_env(dut, seed=3, ready_prob=1.0, expand_prob=1.0, complete_prob=1.0)
@@ -348,7 +351,7 @@ async def timing(dut):
     assert not faults, "\n".join(faults)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def stop_and_run_again(dut):
     """STOP ends the run at an instruction boundary, RUN later continues with kept registers."""
     env = await fresh_env(dut, seed=11, ready_prob=0.6)
@@ -434,19 +437,19 @@ async def reset_under_traffic(dut, signal):
     assert not faults, "\n".join(faults)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def core_reset_under_traffic(dut):
     """A core reset in mid-run clears the core, and RUN works in the first cycle after it."""
     await reset_under_traffic(dut, "core_rst_n")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def block_reset_under_traffic(dut):
     """The same with rst_n."""
     await reset_under_traffic(dut, "rst_n")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_programs(dut):
     """Random programs on fixed seeds with random backpressure and result delays."""
     env = await fresh_env(dut, seed=21)

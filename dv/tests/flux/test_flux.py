@@ -8,6 +8,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from rqc_model import dsp
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 200
+
 CHANNELS = 16
 SEL_BASE = 64
 LANE_LEAD = 8
@@ -235,7 +238,7 @@ class Bench:
         assert self.errors == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_pulses(dut):
     """Random pulses and flat tops on every channel, at least three cycles apart."""
     bench = Bench(dut, 1)
@@ -245,7 +248,7 @@ async def random_pulses(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def dense_short_pulses(dut):
     """Short pulses at the minimum spacing, so most of them cut the one before."""
     bench = Bench(dut, 2)
@@ -255,7 +258,7 @@ async def dense_short_pulses(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def offset_commit_moves_held_output(dut):
     """A new offset with the gate open moves the held output of an idle channel."""
     bench = Bench(dut, 3)
@@ -270,7 +273,7 @@ async def offset_commit_moves_held_output(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def close_pulses_are_dropped(dut):
     """A pulse less than MIN_GAP cycles after the previous start on its channel plays nothing and reports a cut."""
     bench = Bench(dut, 4)
@@ -295,7 +298,7 @@ async def close_pulses_are_dropped(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def host_access_and_resets(dut):
     """Envelope reads in traffic gaps, core and block resets in mid-pulse, access right after each."""
     bench = Bench(dut, 5)

@@ -27,6 +27,9 @@ from hp_model import (
     beat_addresses,
 )
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 2000
+
 FIXED, INCR, WRAP = AxiBurstType.FIXED, AxiBurstType.INCR, AxiBurstType.WRAP
 
 # CSR offsets and fields (interface specification, Control and status registers)
@@ -177,7 +180,7 @@ def check_targets(env, model):
                 assert got >> 8 * index & 0xFF == value, f"lane memory {sel}/{address} byte {index}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_bursts_with_backpressure(dut):
     """INCR, FIXED and WRAP bursts of every size, strobes and backpressure on all channels."""
     env = HostPortEnv(dut)
@@ -198,7 +201,7 @@ async def random_bursts_with_backpressure(dut):
     assert tl_reads, "no LANE_CNT read reached the timeline target"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def wide_word_holding(dut):
     """Envelope words are written when the high half arrives, from one holding register per window kind."""
     env = HostPortEnv(dut)
@@ -230,7 +233,7 @@ async def wide_word_holding(dut):
     assert word == 0x07070707070707070101010101010101, hex(word)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def slverr_and_decerr(dut):
     """Program access while running, envelope and weight access while not drained, unmapped addresses."""
     env = HostPortEnv(dut)
@@ -295,7 +298,7 @@ async def slverr_and_decerr(dut):
     env.set_drained(True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def control_and_status_registers(dut):
     """Reset values, masks, strobes, pulses, sticky bits, irq and forwarded counters."""
     env = HostPortEnv(dut)
@@ -503,7 +506,7 @@ async def control_and_status_registers(dut):
     assert len(env.targets["tl"].accesses) == writes, "a LANE_CNT write was forwarded"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def first_cycle_after_reset(dut):
     """Nothing is accepted during reset; a write and a read in the first cycle after it complete."""
     env = HostPortEnv(dut, axi=False)
@@ -565,7 +568,7 @@ async def one_beat_in_first_cycle(env, write_address, value, read_address, expec
     dut.s_axi_rready.value = 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_in_mid_burst(dut):
     """rst_n in the middle of long write and read bursts, then an access in the first cycle after it."""
     env = HostPortEnv(dut, axi=False)
@@ -679,7 +682,7 @@ async def manual_beats(dut, write=None, read=None, limit=60):
     return bresp, rbeat
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def write_and_read_meet(dut):
     """A write and a read of one register or word presented together: the read returns the written value."""
     env = HostPortEnv(dut, axi=False)
@@ -710,7 +713,7 @@ async def write_and_read_meet(dut):
             assert rbeat[1] == value, f"0x{address:05x}: read 0x{rbeat[1]:016x}, written 0x{value:016x}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def core_ports_share_the_rams(dut):
     """Fetch and pipeline accesses win over the host, read data is held, and no pipeline store is lost."""
     env = HostPortEnv(dut)
@@ -813,7 +816,7 @@ async def core_ports_share_the_rams(dut):
     assert stores_seen > 50
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def burst_throughput(dut):
     """Lane memory bursts run one beat a cycle; 64-bit RAM beats take two cycles."""
     env = HostPortEnv(dut)

@@ -10,6 +10,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 100
+
 LANES = 24
 FLUX_LANES = range(6, 22)
 ACTIVITY = 0x200
@@ -123,7 +126,7 @@ async def new_env(dut, seed=1):
     return env
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_idle_gates_closed(dut):
     """With nothing to do every lane clock stays still."""
     env = await new_env(dut)
@@ -133,7 +136,7 @@ async def test_idle_gates_closed(dut):
     env.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_wake_lead(dut):
     """An event presented in cycle E clocks its lane at the edge ending E, then busy holds it."""
     env = await new_env(dut)
@@ -148,7 +151,7 @@ async def test_wake_lead(dut):
     env.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_event_closer_than_wake_lead(dut):
     """An event with no warning at all still gets the edge that captures it."""
     env = await new_env(dut)
@@ -160,7 +163,7 @@ async def test_event_closer_than_wake_lead(dut):
     env.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_reset_holds_gates_open(dut):
     """Either reset opens every gate; test_mode opens them without lane_en."""
     env = await new_env(dut)
@@ -177,7 +180,7 @@ async def test_reset_holds_gates_open(dut):
     env.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_host_access_opens_gate(dut):
     """Every lane memory select opens its own lane for three cycles and no other."""
     env = await new_env(dut)
@@ -193,7 +196,7 @@ async def test_host_access_opens_gate(dut):
     env.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_activity_counts(dut):
     """Enabled cycles and starts per lane over random traffic, kept through a core reset."""
     env = await new_env(dut, seed=3)

@@ -11,6 +11,9 @@ from rqc_model.issue import Issue, QueueEvent
 from test_quantum_issue import MEAS, X90, Z90, Z180, Z270, make_table, partition
 from issue_env import REBASE_SAMPLES
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 100
+
 CLOCK_PS = 2780
 
 
@@ -124,7 +127,7 @@ def compare(bench, steps):
     return faults
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def layer_rate_from_fetch(dut):
     """Straight-line layers of one mask write and a four-operation bundle, six words each."""
     rng = random.Random(23)
@@ -154,7 +157,7 @@ async def layer_rate_from_fetch(dut):
     assert per_layer <= 6.0, f"{per_layer:.2f} cycles per layer from fetch, target 6"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def measure_and_fetch(dut):
     """FMR waits for issue to expand the measurement and for its result, then branches on it."""
     text = """

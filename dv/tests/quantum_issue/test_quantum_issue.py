@@ -17,6 +17,9 @@ from rqc_model.asm import OpEntry
 from rqc_model.isa import KIND_ADVANCE, KIND_HALT, KIND_MASK, KIND_OP, KIND_SHOT
 from rqc_model.issue import EV_WINDOW, QueueEvent
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 100
+
 X90 = 0x01
 Z90 = 0x02
 H = 0x03
@@ -162,7 +165,7 @@ def check_run(env, entries, label, credit=True):
     return faults, model
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def masks_and_bundles(dut):
     """Bundles of one to four operations over all 16 qubits, immediate and register masks."""
     gen = EntryGen(3, [X90, Z90, H, CZ, MEAS, ACQ, ALL, EMPTY, Z180, Z270] + list(range(0x40, 0x48)))
@@ -173,7 +176,7 @@ async def masks_and_bundles(dut):
     dut._log.info("%d steps, %d opcode reads", len(env.writes), env.reads)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def conditions_and_own_qubit_splits(dut):
     """Named and own-qubit conditions after uneven measurement counts."""
     gen = EntryGen(5, [X90, Z90, H, CZ, MEAS, ACQ, ALL] + list(range(0x50, 0x58)), cond_prob=0.6, own_prob=0.6,
@@ -194,7 +197,7 @@ async def conditions_and_own_qubit_splits(dut):
     assert splits > 100, f"only {splits} own-qubit events were made"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def duplicate_qubits(dut):
     """Later operations sharing a qubit in one bundle are dropped whole and reported."""
     gen = EntryGen(7, [X90, Z90, H, CZ, MEAS], dup_prob=0.4)
@@ -209,7 +212,7 @@ async def duplicate_qubits(dut):
     assert len(env.dup_reports) > 20, f"only {len(env.dup_reports)} duplicates were made"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def full_queues(dut):
     """Queues that stay full for long stretches stall issue without losing a step."""
     gen = EntryGen(9, [X90, Z90, H, CZ, MEAS, ALL, ACQ], cond_prob=0.3)
@@ -232,7 +235,7 @@ async def full_queues(dut):
     assert env.max_occupancy == 32, f"no queue filled up (deepest {env.max_occupancy})"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def shots_and_credits(dut):
     """Shot markers, credit reserve stalls, credits per window and RECORD_DROP."""
     gen = EntryGen(11, [X90, MEAS, ACQ, ALL, Z90], shot_prob=0.3)
@@ -274,7 +277,7 @@ async def shots_and_credits(dut):
     assert env.record_drops > 0, "no window ran without a credit"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def commit_at_shot(dut):
     """A pending commit holds issue at the boundary until the copy is done."""
     gen = EntryGen(13, [X90, MEAS, H], shot_prob=0.5)
@@ -313,7 +316,7 @@ async def commit_at_shot(dut):
     assert state["commits"] >= 3, f"only {state['commits']} commits ran"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def copy_while_idle(dut):
     """Entries that arrive during a copy wait for it; nothing is looked up meanwhile."""
     gen = EntryGen(15, [X90, MEAS, H, ALL])
@@ -333,7 +336,7 @@ async def copy_while_idle(dut):
     assert not faults, "\n".join(faults)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def window_length_floor(dut):
     """A window shorter than 32 samples is written with a length field of 31."""
     entries = [(KIND_ADVANCE, 100), (KIND_OP, asm.operation(SHORT_ACQ, mask=0x8001))]
@@ -350,7 +353,7 @@ async def window_length_floor(dut):
         assert event.tones == (1 if lane == 22 else 0x80)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def layer_rate(dut):
     """Random single-qubit layers (a mask write and four masked operations) every 6 cycles."""
     rng = random.Random(19)
@@ -414,13 +417,13 @@ async def reset_under_traffic(dut, signal):
     assert not faults, "\n".join(faults)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def core_reset_under_traffic(dut):
     """A core reset clears masks, counts and the FIFO; the FIFO takes an entry right after."""
     await reset_under_traffic(dut, "core_rst_n")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def block_reset_under_traffic(dut):
     """The same with rst_n."""
     await reset_under_traffic(dut, "rst_n")

@@ -7,6 +7,9 @@ from cocotb.triggers import FallingEdge
 
 from rqc_model import device, dsp, reference
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 1500
+
 CLOCK_PS = 2780
 LINES = 2
 TONES = 8
@@ -330,7 +333,7 @@ def window_schedule(bench, cycles, rate, late_rate=0.0, gap_rate=0.0, marker_rat
     return schedule
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_windows(dut):
     """Random windows at every alignment and length, every result bit-exact at W + 9."""
     bench = await random_bench(dut, 21)
@@ -342,7 +345,7 @@ async def random_windows(dut):
     bench.finish("random windows")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def length_limits(dut):
     """32-sample windows at all four positions on every tone and 4,096-sample windows."""
     bench = await random_bench(dut, 22)
@@ -358,7 +361,7 @@ async def length_limits(dut):
     bench.finish("length limits")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def full_scale_accumulation(dut):
     """4,096-sample windows of a full-scale square tone matched to full-scale complex weights."""
     bench = ReadoutBench(dut, 23)
@@ -389,7 +392,7 @@ async def full_scale_accumulation(dut):
     bench.finish("full-scale accumulation")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def muted_windows(dut):
     """Late and gap windows complete at their end with zero accumulators and their flag."""
     bench = await random_bench(dut, 24)
@@ -410,7 +413,7 @@ async def muted_windows(dut):
     bench.finish("muted windows")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def markers_after_results(dut):
     """A shot marker leaves after the results of every window that entered before it."""
     bench = await random_bench(dut, 25)
@@ -432,7 +435,7 @@ async def markers_after_results(dut):
     bench.finish("markers")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def core_reset_mid_window(dut):
     """A core reset drops every window in flight, and a window right after it runs normally."""
     bench = await random_bench(dut, 26)

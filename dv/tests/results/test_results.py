@@ -8,6 +8,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from rqc_model.top import Record
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 500
+
 QUBITS = 16
 TONES = 8
 DEPTH = 32
@@ -196,7 +199,7 @@ def window(first=1, mask=1, credit=1, bit=0, late=0, gap=0, time=0):
     return dict(first=first, mask=mask, credit=credit, bit=bit, late=late, gap=gap, time=time)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def result_register_timing(dut):
     """A report writes its register at the end of the report cycle, seen from the next."""
     bench = Bench(dut)
@@ -219,7 +222,7 @@ async def result_register_timing(dut):
     await bench.check_counts()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def record_order(dut):
     """Records carry the window fields and leave in report order."""
     bench = Bench(dut)
@@ -244,7 +247,7 @@ async def record_order(dut):
     await bench.check_counts()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def many_records_one_cycle(dut):
     """Sixteen records in one cycle and sixteen in the next all arrive in tone order."""
     bench = Bench(dut)
@@ -264,7 +267,7 @@ async def many_records_one_cycle(dut):
     await bench.check_results()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def empty_read(dut):
     """An empty FIFO reads zero, pops nothing, and the next record is intact."""
     bench = Bench(dut)
@@ -285,7 +288,7 @@ async def empty_read(dut):
     await bench.check_counts()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def credits(dut):
     """Credits leave with issue and come back when the host pops."""
     bench = Bench(dut)
@@ -309,7 +312,7 @@ async def credits(dut):
     assert int(dut.credits_free.value) == DEPTH - 4
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def core_reset(dut):
     """A core reset keeps the records, drops windows in flight and recomputes credits."""
     bench = Bench(dut)
@@ -347,7 +350,7 @@ async def core_reset(dut):
     await bench.check_counts()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def shots(dut):
     """A shot closes when both feedlines have passed its marker."""
     bench = Bench(dut)
@@ -369,7 +372,7 @@ async def shots(dut):
     await bench.read_record()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_in_traffic(dut):
     """rst_n in mid-traffic clears everything and the port answers in the first cycle after."""
     bench = Bench(dut)
@@ -389,7 +392,7 @@ async def reset_in_traffic(dut):
     assert await bench.read_record() == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_traffic(dut):
     """Random reports, markers, takes and host reads against the expected behaviour."""
     bench = Bench(dut)

@@ -21,6 +21,9 @@ from timeline_env import (
     window,
 )
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 200
+
 MAX_WINDOW_SAMPLES = 64
 
 
@@ -113,7 +116,7 @@ async def new_env(dut, seed=1):
     return env
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_random_streams(dut):
     """Random traffic on every queue matches the model cycle for cycle."""
     env = await new_env(dut, seed=11)
@@ -144,7 +147,7 @@ async def test_random_streams(dut):
         assert env.err_cycles.get(bit, []) == want, f"ERR {name} cycles differ"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_same_time_groups(dut):
     """Four operations on one XY line at one sample all play, with no late event."""
     env = await new_env(dut)
@@ -175,7 +178,7 @@ async def test_same_time_groups(dut):
     await env.check_counts()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_late_and_out_of_order(dut):
     """Late by time and by order are muted and counted; the boundary is C - 12."""
     env = await new_env(dut)
@@ -203,7 +206,7 @@ async def test_late_and_out_of_order(dut):
     assert late_info == (3 << 48 | 4 * (now + 15)), f"LATE_INFO {late_info:x}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_full_queue_backpressure(dut):
     """A queue holds 32 entries, stalls the writer and loses nothing."""
     env = await new_env(dut)
@@ -228,7 +231,7 @@ async def test_full_queue_backpressure(dut):
     assert env.model.late_count == [0] * NUM_LANES
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_condition_deadline(dut):
     """A result seen at C - 10 is used; one seen at C - 9 leaves the event unresolved."""
     env = await new_env(dut)
@@ -282,7 +285,7 @@ async def sync_edge(env, epoch, armed=1, drained=1):
     return timebases, pulses
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_sync(dut):
     """SYNC loads the epoch when idle, is ignored when not drained or not armed."""
     env = await new_env(dut)
@@ -327,7 +330,7 @@ async def test_sync(dut):
     assert counts[0] == (0, 0), f"LANE_CNT[0] {counts[0]}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_sync_with_events_pending(dut):
     """With events queued the block is not drained: SYNC is ignored and every event still plays."""
     env = await new_env(dut)
@@ -352,7 +355,7 @@ async def test_sync_with_events_pending(dut):
     dut.sync_arm.value = 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_windows_and_markers(dut):
     """Window gap boundary, minimum length and marker order on a feedline."""
     env = await new_env(dut)
@@ -388,7 +391,7 @@ async def watch(env, cycles):
     return seen
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_marker_waits_for_earlier_windows(dut):
     """A marker timed before an earlier window still reaches the lane with that window.
 
@@ -408,7 +411,7 @@ async def test_marker_waits_for_earlier_windows(dut):
     assert sorted(seen[now + 52].windows) == [0, 1]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_markers_in_a_row(dut):
     """Two shot markers of one time reach the lane in consecutive cycles, one each."""
     env = await new_env(dut)
@@ -424,7 +427,7 @@ async def test_markers_in_a_row(dut):
     assert seen[now + 53].markers == {1} and not seen[now + 53].windows
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_two_windows_on_one_tone(dut):
     """The second of two windows on one tone in one cycle follows a cycle later, gap-muted."""
     env = await new_env(dut)
@@ -440,7 +443,7 @@ async def test_two_windows_on_one_tone(dut):
     assert sorted(second) == [9] and second[9].gap == 1 and second[9].len_m1 == 40
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_core_reset_in_traffic(dut):
     """A core reset in traffic clears queues and arm stages and keeps the timebase and counters."""
     env = await new_env(dut, seed=5)
@@ -495,7 +498,7 @@ async def test_core_reset_in_traffic(dut):
     await fresh.check_counts()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_rst_n_in_traffic(dut):
     """rst_n in traffic clears everything, and the register bus answers in the first cycle after it."""
     env = await new_env(dut, seed=7)
@@ -534,7 +537,7 @@ async def test_rst_n_in_traffic(dut):
     await fresh.check_counts()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_late_info_clear(dut):
     """LATE_INFO keeps the first late event until late_clear re-arms it."""
     env = await new_env(dut)

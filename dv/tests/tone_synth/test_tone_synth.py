@@ -10,6 +10,9 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from rqc_model import dsp, reference
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 300
+
 CLOCK_PS = 2780
 LMEM_READ_DELAY = 2
 RESET_CYCLES = 4
@@ -376,7 +379,7 @@ async def started_bench(dut, seed, amp_floor=1 << 15, envelope_scale=32767, tone
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_pulses(dut):
     """Random pulses, frame updates and flat tops on every tone, bit-exact every cycle."""
     bench = await started_bench(dut, 11)
@@ -385,7 +388,7 @@ async def random_pulses(dut):
     bench.finish("random pulses")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def frame_on_first_sample(dut):
     """A frame update at exactly the first sample of a pulse turns that sample."""
     bench = await started_bench(dut, 12)
@@ -405,7 +408,7 @@ async def frame_on_first_sample(dut):
     bench.finish("frame on first sample")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def back_to_back_trains(dut):
     """Trains of pulses whose lengths are not multiples of four, from every start offset."""
     bench = await started_bench(dut, 13)
@@ -441,7 +444,7 @@ async def back_to_back_trains(dut):
     bench.finish("back-to-back trains")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def cut_pulses(dut):
     """A new pulse cuts a playing one at its first sample and reports the tone."""
     bench = await started_bench(dut, 14)
@@ -462,7 +465,7 @@ async def cut_pulses(dut):
     bench.finish("cut pulses")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def pulses_in_consecutive_cycles(dut):
     """Pulses on one tone presented in consecutive cycles, back to back and cutting."""
     bench = await started_bench(dut, 18)
@@ -478,7 +481,7 @@ async def pulses_in_consecutive_cycles(dut):
     bench.finish("pulses in consecutive cycles")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def two_lsb_of_double(dut):
     """Every sample with all tones playing is within 2 LSB of the double-precision sum."""
     bench = await started_bench(dut, 15, envelope_scale=23170)
@@ -530,19 +533,19 @@ async def check_sfdr(dut, seed, frequency, window):
     bench.finish("SFDR")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def sfdr_on_bin(dut):
     """A full-scale tone on FFT bin 1001 has at least 84 dBc SFDR over 8,192 samples."""
     await check_sfdr(dut, 16, 1001 << 19, None)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def sfdr_between_bins(dut):
     """A full-scale tone between bins, Kaiser-windowed, has at least 84 dBc SFDR."""
     await check_sfdr(dut, 19, 0x2DEF_D3F5, "kaiser")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def gated_clock(dut):
     """A randomly gated lane gives the same samples, frames and accumulators as a free one."""
     bench = await started_bench(dut, 17)
@@ -560,7 +563,7 @@ async def gated_clock(dut):
     bench.finish("gated clock")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def resets_mid_traffic(dut):
     """Core and block resets while pulses play, then an event in the first cycle after each."""
     bench = await started_bench(dut, 20)
@@ -585,7 +588,7 @@ async def resets_mid_traffic(dut):
     bench.finish("resets mid-traffic")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def cut_cancelled_by_core_reset(dut):
     """A cut is reported when the cutting pulse reaches the lane, even if a core reset then cancels it."""
     bench = await started_bench(dut, 27)

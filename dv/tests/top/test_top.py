@@ -13,6 +13,9 @@ from rqc_model import dsp
 from rqc_model.timeline import REBASE_LEAD
 from rqc_model.top import Record, TopModel
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 500
+
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 EPOCH = 0x0000_1234_5670
 TAIL_CYCLES = 48
@@ -209,7 +212,7 @@ async def run_case(dut, setup, faults):
     return cursor_start, expected
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def bell_state(dut):
     """The Bell-state program from the specification, closed through the device model."""
     faults = Faults(dut._log)
@@ -219,7 +222,7 @@ async def bell_state(dut):
     faults.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def active_reset(dut):
     """Own-qubit conditional reset with uneven measurement counts on one line."""
     faults = Faults(dut._log)

@@ -7,6 +7,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
+# Simulated-time watchdog per test, well above the longest passing run
+WATCHDOG_US = 100
+
 CLOCK_PS = 2780
 
 # name, chip-select bit, depth, width
@@ -100,7 +103,7 @@ async def start_clock(dut):
     dut.gate_test_en.value = 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def single_port_random(dut):
     """Random reads, writes and idle cycles on every single-port size."""
     rng = random.Random(11)
@@ -144,7 +147,7 @@ async def single_port_random(dut):
     dut._log.info("%d read-data checks", checks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def single_port_hold(dut):
     """Read data stays through idle cycles and writes to the same address."""
     rng = random.Random(12)
@@ -167,7 +170,7 @@ async def single_port_hold(dut):
     assert not errors, "\n".join(errors[:10])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def one_read_one_write_random(dut):
     """Random traffic with many same-address read and write pairs."""
     rng = random.Random(13)
@@ -205,7 +208,7 @@ async def one_read_one_write_random(dut):
     dut._log.info("%d read-data checks, %d same-address pairs", checks, collisions)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def clock_gate(dut):
     """Enables that change in either clock phase give whole, glitch-free pulses."""
     rng = random.Random(14)
