@@ -1009,29 +1009,30 @@ Writing TAKE to SNAPSHOT starts a snapshot. READY clears and BUSY is set. The
 block first clears the histogram copy that held the previous snapshot, which
 takes 512 cycles, and then chooses the boundary ``E``. If both feedlines have
 passed the same number of markers ``N`` and no window has reported on either
-since its last marker, ``E = N``. Otherwise ``E`` is one more than the larger
-number of markers passed, counting markers in that cycle, which is the next
-marker of the leading feedline. When shot ``E - 1`` has closed and has been
-counted, the snapshot holds exactly the shots from the previous ``END`` (zero
-after ``rst_n``) to ``E - 1``, END reads ``E``, BUSY clears and READY is set.
-A snapshot waits for its boundary, so a host that wants the last shots of a
-program must let the program close them with QSHOT.
+since its last marker, ``E = N``. Otherwise ``E`` is two more than the larger
+number of markers passed, counting markers in that cycle, so the boundary is
+the second marker still to come on the leading feedline. When shot ``E - 1``
+has closed and has been counted, the snapshot holds exactly the shots from the
+previous boundary (zero after ``rst_n``) to ``E - 1``, END reads ``E``, BUSY
+clears and READY is set. A snapshot waits for its boundary, so a host that
+wants the last shots of a program must let the program close them with QSHOT.
 
 Writing CLEAR does the same, but the shots up to the boundary are discarded
-and READY stays clear. TAKE and CLEAR in one write act as CLEAR. A write of
-TAKE or CLEAR while BUSY is set is ignored. Every snapshot word (END,
-SNAP_SHOTS, EXCITED, the IQ words and the histogram window) reads zero while
-READY is clear.
+and READY stays clear, while END still reads the boundary. TAKE and CLEAR in
+one write act as CLEAR. A write of TAKE or CLEAR while BUSY is set is ignored.
+END reads zero while BUSY is set and otherwise the boundary of the last
+request. The other snapshot words (SNAP_SHOTS, EXCITED, the IQ words and the
+histogram window) read zero while READY is clear.
 
-Counting takes one shot a cycle, or one in two cycles while consecutive shots
-fall into different bins with the same low bin bit. A feedline holds the bits
-of up to 16 shots that it has closed but that are not counted yet, because the
-other feedline has not closed them or counting is behind. A shot whose marker
-passes while its feedline already holds 16, or while an earlier shot of that
-feedline is lost and not yet counted, is lost. A lost shot closes as usual and
-counts in LOST, but neither its excited counts nor its histogram bin. Its
-windows stay in the IQ sums. In every snapshot ``COUNTED + LOST`` is END less
-the previous END.
+Counting takes one shot a cycle, and at worst one in two cycles when
+consecutive shots fall into different bins with the same bin bit 0. A feedline
+holds the bits of up to 16 shots that it has closed but that are not counted
+yet, because the other feedline has not closed them or counting is behind. A
+shot whose marker passes while its feedline already holds 16, or while an
+earlier shot of that feedline is lost and not yet counted, is lost. A lost shot
+closes as usual and counts in LOST, but neither in the excited counts nor in
+the histogram. Its windows stay in the IQ sums. In every snapshot
+``COUNTED + LOST`` is END less the previous boundary.
 
 All counts, bins, COUNTED, LOST and END are 32 bits and wrap modulo 2^32, and
 the I and Q sums wrap modulo 2^64.

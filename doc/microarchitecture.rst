@@ -736,14 +736,13 @@ result registers, written at the end of the cycle with ``res_valid``),
    * - Clocks
      - ``clk``, ``rst_n``, ``core_rst_n``
    * - Readout
-     - every ``res_*`` output of the readout except ``res_i`` and ``res_q``,
-       which wait for the I and Q sums
+     - every ``res_*`` output of the readout, including ``res_i`` and
+       ``res_q`` for the IQ sums
    * - Calibration and issue
      - in ``version[15:0]``, ``credit_take[1:0]``; out ``credits_free[5:0]``
    * - Register bus
-     - ``rb_res_req``, ``rb_we``, ``rb_addr``; out ``rb_res_ack``,
-       ``rb_res_rdata`` (every results register is read only until the
-       histogram configuration is built, so the write data is not taken)
+     - ``rb_res_req``, ``rb_we``, ``rb_addr``, ``rb_wdata``, ``rb_wstrb``
+       (for HIST_CFG and SNAPSHOT); out ``rb_res_ack``, ``rb_res_rdata``
    * - Status
      - out ``result_reg[16*16]``, ``results_busy``
 
@@ -771,8 +770,71 @@ to ``SHOT_COUNT``, which drops a marker that only one feedline had passed.
 The register bus is answered two cycles after the request, with the values
 of the cycle after it. ``RECORD_LO`` and ``RECORD_HI`` return zero when the
 FIFO was empty in the request cycle, and only a read of ``RECORD_HI`` from a
-non-empty FIFO pops. Writes are acknowledged and ignored. The histogram window
-and the statistics offsets read zero.
+non-empty FIFO pops. HIST_CFG and SNAPSHOT take writes in the request cycle,
+and other writes are acknowledged and ignored.
+
+Statistics
+~~~~~~~~~~
+
+Three submodules keep the statistics. ``rqc_shot_stats`` keeps each
+feedline's open-shot bits and queues them, in the cycle after the marker, into
+its ``rqc_shot_fifo`` (16 shots, then a 16-bit count of lost ones behind
+them). When both queues have a head it pairs them into stage S, where the
+excited counters step and the bin is formed from HIST_CFG. ``rqc_histogram``
+counts the bins. ``rqc_iq_sums`` registers each report and sums it in two
+``rqc_iq_acc`` per tone, which add into the lower 32 bits and let the upper
+half take the carry a cycle later. Each holds a live set that counts and a
+snapshot set that the host reads, and nothing in them changes in a cycle
+without a report, a marker or a shot in the pipeline.
+
+A core reset trims the leading queue to the shots both feedlines have closed.
+The trim runs from the second cycle of the core reset, from a registered flag,
+so the push of a marker from just before the reset has landed, and pairing
+pauses while it runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``capture[2]``
+     - Feedline ``l`` moves its IQ sums to the snapshot in this cycle (from
+       ``rqc_shot_stats``, combinational)
+   * - ``hist_valid``, ``hist_token``, ``hist_bin[10]``, ``hist_copy``,
+       ``hist_ready``
+     - A shot's bin, or the snapshot token, into the histogram, held while
+       ``hist_ready`` is low
+   * - ``token_done``
+     - The token has left the histogram pipeline, so every shot before it
+       has been written
+   * - ``sweep_start``, ``frozen_copy``, ``sweep_busy``, ``sweep_done``
+     - Clear the copy that is not counting (512 cycles)
+
+The histogram has two copies of 1,024 bins, each as two ``rqc_ram_sp``
+banks of 512 x 32 split by bin bit 0. Shots count into the live copy while
+the host reads the frozen one, so the two never share a bank. The pipeline
+reads the bin in stage A, adds one in B and writes it in C. A bin that equals
+the one in B is taken from C's sum in the next cycle, and a bin that equals the
+one in C is taken from a copy of C's sum, so neither reads the RAM. A read
+that meets C's write on the same bank waits a cycle, so the pipeline counts
+one shot a cycle, or one in two cycles at worst. After ``rst_n`` both copies
+are cleared and the pipeline waits.
+
+A request moves through five states: sweep (wait for the histogram to be
+free), clearing (the frozen copy), arm, wait (boundary chosen, token pending)
+and back to idle on ``token_done``. In the cycle the clearing ends we either
+take the quiet boundary at once or note the leading count and its marker, and
+in the arm cycle we add two to it from registers, because no feedline can
+reach that boundary before the wait state starts. Each feedline raises
+``capture`` in the cycle its marker count goes from ``E - 1`` to ``E``, or at
+once in the quiet case, and the IQ sums take it a cycle later together with
+that cycle's reports. The pairing stage puts the token in once ``E`` shots
+have been paired, ahead of shot ``E``. As the token leaves S the counts move
+to the snapshot and the live copy flips, and shots behind it count into the
+other copy. A bound checker compares every histogram write with a mirror of
+the RAM, checks that each feedline captures once, and checks that the shots
+counted and lost between two tokens are exactly the shots between their
+boundaries.
 
 Power manager
 -------------

@@ -71,11 +71,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'sample_off
 // register, not its late and gap flags
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_arm_stage.v" -match "*result_reg*"
 
-// Top level: the XY accumulators and the window I and Q sums have no reader
-// until IQ averaging is built; lane_en is for chip-select gating the lanes do
-// from their own state
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*xy_acc*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*res_i*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*res_q*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*lane_en*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_top.v" -match "*halt_pulse*"
+// Top level: outputs with no reader are left open. The XY accumulators are
+// only for readout, which uses the readout-drive ones, halt_pulse duplicates
+// ERR.HALT, and lane_en serves lanes that gate their chip selects from their
+// own state
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*acc_out*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*halt_pulse*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*lane_en*"
+
+// Results: the widest writable results register (HIST_CFG) has 44 bits, so
+// the upper write data and strobes are not taken
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wdata'[63:44]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wstrb'[7:6]*"

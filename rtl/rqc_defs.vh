@@ -433,7 +433,7 @@
 `define RQC_RES_SNAP_COUNTED  31:0
 `define RQC_RES_SNAP_LOST     63:32
 `define RQC_RES_EXCITED_COUNT 31:0
-`define RQC_RES_IQ_COUNT      31:0
+`define RQC_RES_IQ_WINDOWS_COUNT 31:0
 
 // Sizes and widths
 `define RQC_HIST_BINS         1024

@@ -1,4 +1,10 @@
+rtl/rqc_ram_sp.v
 rtl/rqc_ram_1r1w.v
 rtl/rqc_record_stage.v
 rtl/rqc_record_fifo.v
+rtl/rqc_shot_fifo.v
+rtl/rqc_shot_stats.v
+rtl/rqc_histogram.v
+rtl/rqc_iq_acc.v
+rtl/rqc_iq_sums.v
 rtl/rqc_results.v

@@ -1,39 +1,45 @@
 `include "rqc_defs.vh"
 
-// Results: per-qubit result registers, shot records and record credits.
-// Each reported window writes its qubit's result register at the end of the
-// report cycle. The first tone of a window event with a credit builds its
-// record in that cycle, records stage in tone order and drain one a cycle into
-// the record FIFO, which the host reads on the register bus.
+// Results: per-qubit result registers, shot records, record credits and the
+// shot statistics. Each reported window writes its qubit's result register at
+// the end of the report cycle. The first tone of a window event with a credit
+// builds its record in that cycle, records stage in tone order and drain one a
+// cycle into the record FIFO. Closed shots feed the excited counts and the
+// histogram, windows feed the IQ sums, and the host reads all of them as one
+// snapshot taken at a shot boundary.
 module rqc_results #(
     parameter integer STAGE_DEPTH = `RQC_RECORD_DEPTH
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
-    input  wire                                   core_rst_n,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      core_rst_n,
     // readout
-    input  wire [            `RQC_NUM_QUBITS-1:0] res_valid,
-    input  wire [            `RQC_NUM_QUBITS-1:0] res_bit,
-    input  wire [            `RQC_NUM_QUBITS-1:0] res_late,
-    input  wire [            `RQC_NUM_QUBITS-1:0] res_gap,
-    input  wire [`RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time,
-    input  wire [            `RQC_NUM_QUBITS-1:0] res_first,
-    input  wire [          `RQC_NUM_QUBITS*8-1:0] res_mask,
-    input  wire [            `RQC_NUM_QUBITS-1:0] res_credit,
-    input  wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_valid,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_bit,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_late,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_gap,
+    input  wire [   `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_first,
+    input  wire [             `RQC_NUM_QUBITS*8-1:0] res_mask,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_credit,
+    input  wire [            `RQC_NUM_ACQ_LINES-1:0] res_marker,
+    input  wire [`RQC_NUM_QUBITS*`RQC_ACQ_ACC_W-1:0] res_i,
+    input  wire [`RQC_NUM_QUBITS*`RQC_ACQ_ACC_W-1:0] res_q,
     // calibration and issue
-    input  wire [             `RQC_VERSION_W-1:0] version,
-    input  wire [         `RQC_NUM_ACQ_LINES-1:0] credit_take,
+    input  wire [                `RQC_VERSION_W-1:0] version,
+    input  wire [            `RQC_NUM_ACQ_LINES-1:0] credit_take,
     // register bus
-    input  wire                                   rb_res_req,
-    input  wire                                   rb_we,
-    input  wire [            `RQC_AXI_ADDR_W-1:0] rb_addr,
-    output reg                                    rb_res_ack,
-    output reg  [                           63:0] rb_res_rdata,
+    input  wire                                      rb_res_req,
+    input  wire                                      rb_we,
+    input  wire [               `RQC_AXI_ADDR_W-1:0] rb_addr,
+    input  wire [                              63:0] rb_wdata,
+    input  wire [                               7:0] rb_wstrb,
+    output reg                                       rb_res_ack,
+    output reg  [                              63:0] rb_res_rdata,
     // status
-    output wire [  `RQC_NUM_QUBITS*`RQC_RR_W-1:0] result_reg,
-    output reg  [           `RQC_REC_COUNT_W-1:0] credits_free,
-    output reg                                    results_busy
+    output wire [     `RQC_NUM_QUBITS*`RQC_RR_W-1:0] result_reg,
+    output reg  [              `RQC_REC_COUNT_W-1:0] credits_free,
+    output reg                                       results_busy
 );
 
   localparam integer QUBITS = `RQC_NUM_QUBITS;
@@ -57,6 +63,16 @@ module rqc_results #(
   localparam [`RQC_AXI_ADDR_W-1:0] BASE_RESULTS = `RQC_BASE_RESULTS;
   localparam [7:0] PAGE_RESULTS = BASE_RESULTS[19:12];
   localparam [11:0] OFFSET_RESULT_END = 12'h080;
+  localparam [`RQC_AXI_ADDR_W-1:0] BASE_HIST = `RQC_BASE_HIST;
+  localparam [7:0] PAGE_HIST = BASE_HIST[19:12];
+  localparam [11:0] OFFSET_EXCITED = `RQC_RES_EXCITED;
+  localparam [11:0] OFFSET_IQ = `RQC_RES_IQ_SUM;
+
+  // Statistics
+  localparam integer STATS_W = `RQC_STATS_COUNT_W;
+  localparam integer IQ_W = `RQC_STATS_IQ_SUM_W;
+  localparam integer BIN_W = `RQC_HIST_BIN_W;
+  localparam integer HIST_CFG_W = 4 * `RQC_HIST_MAX_QUBITS + 4;
 
   integer q;
   integer l;
@@ -233,7 +249,129 @@ module rqc_results #(
     end
   end
 
+  // Statistics configuration and snapshot requests, written in the request
+  // cycle
+  reg [HIST_CFG_W-1:0] hist_cfg_reg;
+
+  wire stats_write = rb_res_req && rb_we && rb_addr[19:12] == PAGE_RESULTS;
+  wire hist_cfg_write = stats_write && rb_addr[11:0] == `RQC_RES_HIST_CFG;
+  wire snapshot_write = stats_write && rb_addr[11:0] == `RQC_RES_SNAPSHOT && rb_wstrb[0];
+  wire snap_take = snapshot_write && rb_wdata[`RQC_RES_SNAP_TAKE];
+  wire snap_clear = snapshot_write && rb_wdata[`RQC_RES_SNAP_CLEAR];
+  wire [HIST_CFG_W-1:0] hist_cfg_merged;
+
+  genvar b;
+
+  generate
+    for (b = 0; b < HIST_CFG_W; b = b + 1) begin : g_strobe
+      assign hist_cfg_merged[b] = rb_wstrb[b/8] ? rb_wdata[b] : hist_cfg_reg[b];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hist_cfg_reg <= {HIST_CFG_W{1'b0}};
+    end else if (hist_cfg_write) begin
+      hist_cfg_reg <= hist_cfg_merged;
+    end
+  end
+
+  // Shot bits, excited counts and the snapshot boundary
+  wire [1:0] capture;
+  wire hist_valid;
+  wire hist_token;
+  wire [BIN_W-1:0] hist_bin;
+  wire hist_copy;
+  wire hist_ready;
+  wire token_done;
+  wire sweep_start;
+  wire frozen_copy;
+  wire sweep_busy;
+  wire sweep_done;
+  wire snap_ready;
+  wire snap_busy;
+  wire [STATS_W-1:0] snap_end;
+  wire [STATS_W-1:0] snap_counted;
+  wire [STATS_W-1:0] snap_lost;
+  wire [QUBITS*STATS_W-1:0] snap_excited;
+
+  rqc_shot_stats u_shot_stats (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .core_rst_n  (core_rst_n),
+      .res_valid   (res_valid),
+      .res_bit     (res_bit),
+      .res_marker  (res_marker),
+      .line_shots  ({line_shots[1], line_shots[0]}),
+      .hist_sel    (hist_cfg_reg[`RQC_RES_HIST_SEL]),
+      .hist_count  (hist_cfg_reg[`RQC_RES_HIST_COUNT]),
+      .snap_take   (snap_take),
+      .snap_clear  (snap_clear),
+      .capture     (capture),
+      .hist_valid  (hist_valid),
+      .hist_token  (hist_token),
+      .hist_bin    (hist_bin),
+      .hist_copy   (hist_copy),
+      .hist_ready  (hist_ready),
+      .token_done  (token_done),
+      .sweep_start (sweep_start),
+      .frozen_copy (frozen_copy),
+      .sweep_busy  (sweep_busy),
+      .sweep_done  (sweep_done),
+      .snap_ready  (snap_ready),
+      .snap_busy   (snap_busy),
+      .snap_end    (snap_end),
+      .snap_counted(snap_counted),
+      .snap_lost   (snap_lost),
+      .snap_excited(snap_excited)
+  );
+
+  // Histogram, the host reads the frozen copy once the snapshot is ready
+  wire hist_read = rb_res_req && !rb_we && rb_addr[19:12] == PAGE_HIST && snap_ready;
+  wire [2*STATS_W-1:0] hist_rdata;
+
+  rqc_histogram u_histogram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .upd_valid  (hist_valid),
+      .upd_token  (hist_token),
+      .upd_bin    (hist_bin),
+      .upd_copy   (hist_copy),
+      .upd_ready  (hist_ready),
+      .token_done (token_done),
+      .sweep_start(sweep_start),
+      .sweep_copy (frozen_copy),
+      .sweep_busy (sweep_busy),
+      .sweep_done (sweep_done),
+      .host_read  (hist_read),
+      .host_copy  (frozen_copy),
+      .host_word  (rb_addr[BIN_W+1:3]),
+      .host_rdata (hist_rdata)
+  );
+
+  // IQ sums
+  wire [QUBITS*IQ_W-1:0] snap_i;
+  wire [QUBITS*IQ_W-1:0] snap_q;
+  wire [QUBITS*STATS_W-1:0] snap_windows;
+
+  rqc_iq_sums u_iq_sums (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .core_rst_n  (core_rst_n),
+      .res_valid   (res_valid),
+      .res_late    (res_late),
+      .res_gap     (res_gap),
+      .res_i       (res_i),
+      .res_q       (res_q),
+      .capture     (capture),
+      .snap_i      (snap_i),
+      .snap_q      (snap_q),
+      .snap_windows(snap_windows)
+  );
+
   // Register bus, answered two cycles after the request
+  reg hist_read_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       request_reg <= 1'b0;
@@ -242,16 +380,45 @@ module rqc_results #(
     end
     if (rb_res_req) begin
       request_empty <= held == {COUNT_W{1'b0}};
+      hist_read_reg <= hist_read;
     end
+  end
+
+  // Snapshot words, zero until the snapshot is ready
+  wire [ 3:0] stats_index = rb_addr[6:3];
+  wire [ 3:0] iq_index = rb_addr[8:5];
+  reg  [63:0] snapshot_word;
+  reg  [63:0] excited_word;
+  reg  [63:0] iq_word;
+
+  always @(*) begin
+    snapshot_word = 64'd0;
+    snapshot_word[`RQC_RES_SNAP_READY] = snap_ready;
+    snapshot_word[`RQC_RES_SNAP_BUSY] = snap_busy;
+    snapshot_word[`RQC_RES_SNAP_END] = snap_busy ? {STATS_W{1'b0}} : snap_end;
+    excited_word = 64'd0;
+    excited_word[`RQC_RES_EXCITED_COUNT] = snap_excited[{stats_index, 5'd0}+:STATS_W];
+    case (rb_addr[4:3])
+      2'd0: iq_word = snap_i[{iq_index, 6'd0}+:IQ_W];
+      2'd1: iq_word = snap_q[{iq_index, 6'd0}+:IQ_W];
+      2'd2: iq_word = {32'd0, snap_windows[{iq_index, 5'd0}+:STATS_W]};
+      default: iq_word = 64'd0;
+    endcase
   end
 
   reg [63:0] read_data;
 
   always @(*) begin
     read_data = 64'd0;
-    if (rb_addr[19:12] == PAGE_RESULTS) begin
+    if (rb_addr[19:12] == PAGE_HIST) begin
+      read_data = hist_read_reg ? hist_rdata : 64'd0;
+    end else if (rb_addr[19:12] == PAGE_RESULTS) begin
       if (rb_addr[11:0] < OFFSET_RESULT_END) begin
         read_data[RR_W-1:0] = result_reg[{rb_addr[6:3], 4'd0}+:RR_W];
+      end else if (rb_addr[11:7] == OFFSET_EXCITED[11:7]) begin
+        read_data = snap_ready ? excited_word : 64'd0;
+      end else if (rb_addr[11:9] == OFFSET_IQ[11:9]) begin
+        read_data = snap_ready ? iq_word : 64'd0;
       end else begin
         case (rb_addr[11:0])
           `RQC_RES_RECORD_LO: read_data = request_empty ? 64'd0 : head_record[63:0];
@@ -261,6 +428,12 @@ module rqc_results #(
             read_data[`RQC_RES_COUNT_FREE] = credits_free;
           end
           `RQC_RES_SHOT_COUNT: read_data[SHOTS_W-1:0] = shot_count;
+          `RQC_RES_HIST_CFG: read_data[HIST_CFG_W-1:0] = hist_cfg_reg;
+          `RQC_RES_SNAPSHOT: read_data = snapshot_word;
+          `RQC_RES_SNAP_SHOTS: begin
+            read_data[`RQC_RES_SNAP_COUNTED] = snap_ready ? snap_counted : {STATS_W{1'b0}};
+            read_data[`RQC_RES_SNAP_LOST] = snap_ready ? snap_lost : {STATS_W{1'b0}};
+          end
           default: read_data = 64'd0;
         endcase
       end

@@ -45,6 +45,11 @@ rtl/rqc_feedline.v
 rtl/rqc_readout.v
 rtl/rqc_record_stage.v
 rtl/rqc_record_fifo.v
+rtl/rqc_shot_fifo.v
+rtl/rqc_shot_stats.v
+rtl/rqc_histogram.v
+rtl/rqc_iq_acc.v
+rtl/rqc_iq_sums.v
 rtl/rqc_results.v
 rtl/rqc_power.v
 rtl/rqc_err_info_select.v

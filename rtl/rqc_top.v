@@ -77,7 +77,6 @@ module rqc_top #(
   wire [                            1:0] core_state;
   wire [           `RQC_PROG_ADDR_W-1:0] halt_pc;
   wire [                            3:0] halt_cause;
-  wire                                   halt_pulse;
   wire                                   core_running;
   wire                                   timeline_drained;
 
@@ -183,10 +182,8 @@ module rqc_top #(
 
   // Lanes
   wire [             `RQC_NUM_LANES-1:0] lane_clk;
-  wire [             `RQC_NUM_LANES-1:0] lane_en;
   wire [             `RQC_NUM_LANES-1:0] lane_busy;
   wire [         `RQC_NUM_QUBITS*32-1:0] ro_acc;
-  wire [         `RQC_NUM_QUBITS*32-1:0] xy_acc;
   wire [                            5:0] tone_cut_pulse;
   wire [                        6*5-1:0] tone_cut_tone;
   wire [                            5:0] tone_sat_pulse;
@@ -401,7 +398,7 @@ module rqc_top #(
       .core_state  (core_state),
       .halt_pc     (halt_pc),
       .halt_cause  (halt_cause),
-      .halt_pulse  (halt_pulse),
+      .halt_pulse  (),
       .err_set     (err_set_classical),
       .prog_rd_en  (prog_rd_en),
       .prog_rd_addr(prog_rd_addr),
@@ -538,7 +535,7 @@ module rqc_top #(
           .lmem_rdata      (lmem_rdata_tone[line*128+:128]),
           .dac_data        (dac_xy_data[line*128+:128]),
           .busy            (lane_busy[`RQC_LANE_XY0+line]),
-          .acc_out         (xy_acc[line*`RQC_XY_TONES*32+:`RQC_XY_TONES*32]),
+          .acc_out         (),
           .cut_pulse       (tone_cut_pulse[line]),
           .cut_tone        (tone_cut_tone[line*5+:5]),
           .sat_pulse       (tone_sat_pulse[line])
@@ -667,11 +664,15 @@ module rqc_top #(
       .res_mask    (res_mask),
       .res_credit  (res_credit),
       .res_marker  (res_marker),
+      .res_i       (res_i),
+      .res_q       (res_q),
       .version     (version),
       .credit_take (credit_take),
       .rb_res_req  (rb_res_req),
       .rb_we       (rb_we),
       .rb_addr     (rb_addr),
+      .rb_wdata    (rb_wdata),
+      .rb_wstrb    (rb_wstrb),
       .rb_res_ack  (rb_res_ack),
       .rb_res_rdata(rb_res_rdata),
       .result_reg  (result_reg),
@@ -697,7 +698,7 @@ module rqc_top #(
       .rb_pwr_ack  (rb_pwr_ack),
       .rb_pwr_rdata(rb_pwr_rdata),
       .lane_clk    (lane_clk),
-      .lane_en     (lane_en)
+      .lane_en     ()
   );
 
 endmodule

@@ -166,18 +166,57 @@
 #define RQC_ACTIVITY_STARTS_SHIFT   32
 #define RQC_ACTIVITY_STARTS_MASK    0xffffffffull
 
-/* Results window */
+/* Results window; IQ_I, IQ_Q and IQ_WINDOWS are offsets within a tone's
+   IQ_STRIDE block at IQ_SUM */
 #define RQC_RES_RESULT              0x000u
 #define RQC_RES_RECORD_LO           0x100u
 #define RQC_RES_RECORD_HI           0x108u
 #define RQC_RES_RECORD_COUNT        0x110u
 #define RQC_RES_SHOT_COUNT          0x118u
+#define RQC_RES_HIST_CFG            0x120u
+#define RQC_RES_SNAPSHOT            0x128u
+#define RQC_RES_SNAP_SHOTS          0x130u
+#define RQC_RES_EXCITED             0x200u
+#define RQC_RES_EXCITED_STRIDE      0x008u
+#define RQC_RES_IQ_SUM              0x400u
+#define RQC_RES_IQ_STRIDE           0x020u
+#define RQC_RES_IQ_I                0x000u
+#define RQC_RES_IQ_Q                0x008u
+#define RQC_RES_IQ_WINDOWS          0x010u
 #define RQC_RES_COUNT_HELD_SHIFT    0
 #define RQC_RES_COUNT_HELD_MASK     0x3full
 #define RQC_RES_COUNT_FREE_SHIFT    8
 #define RQC_RES_COUNT_FREE_MASK     0x3full
 #define RQC_SHOT_COUNT_VALUE_SHIFT  0
 #define RQC_SHOT_COUNT_VALUE_MASK   0xffffffffull
+
+/* HIST_CFG: SEL[k] is the 4-bit qubit number at bit 4k of SEL */
+#define RQC_RES_HIST_SEL_SHIFT      0
+#define RQC_RES_HIST_SEL_MASK       0xffffffffffull
+#define RQC_RES_HIST_COUNT_SHIFT    40
+#define RQC_RES_HIST_COUNT_MASK     0xfull
+
+/* SNAPSHOT: TAKE and CLEAR written, READY, BUSY and END read */
+#define RQC_RES_SNAP_TAKE_SHIFT     0
+#define RQC_RES_SNAP_TAKE_MASK      0x1ull
+#define RQC_RES_SNAP_CLEAR_SHIFT    1
+#define RQC_RES_SNAP_CLEAR_MASK     0x1ull
+#define RQC_RES_SNAP_READY_SHIFT    0
+#define RQC_RES_SNAP_READY_MASK     0x1ull
+#define RQC_RES_SNAP_BUSY_SHIFT     1
+#define RQC_RES_SNAP_BUSY_MASK      0x1ull
+#define RQC_RES_SNAP_END_SHIFT      32
+#define RQC_RES_SNAP_END_MASK       0xffffffffull
+
+/* SNAP_SHOTS, EXCITED[q] and IQ_WINDOWS[q] */
+#define RQC_RES_SNAP_COUNTED_SHIFT  0
+#define RQC_RES_SNAP_COUNTED_MASK   0xffffffffull
+#define RQC_RES_SNAP_LOST_SHIFT     32
+#define RQC_RES_SNAP_LOST_MASK      0xffffffffull
+#define RQC_RES_EXCITED_COUNT_SHIFT 0
+#define RQC_RES_EXCITED_COUNT_MASK  0xffffffffull
+#define RQC_RES_IQ_WINDOWS_COUNT_SHIFT 0
+#define RQC_RES_IQ_WINDOWS_COUNT_MASK 0xffffffffull
 
 /* RESULT[q] */
 #define RQC_RR_BIT_SHIFT            0

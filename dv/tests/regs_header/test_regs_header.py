@@ -20,13 +20,8 @@ VISIBLE = re.compile(
     r"|SAT|RECORD_CFG|VERSION_VALUE|ERR_INFO|LANE_CNT|ACTIVITY|SHOT_COUNT_VALUE)(_\w+)?$"
     r"|RQC_(TONE_ENV|FLUX_ENV|WEIGHT)_STRIDE$"
 )
-# Results offsets of the statistics, which the interface specification does
-# not list yet, and sizes that are no register field
+# Sizes that are no register field
 NOT_IN_HEADER = {
-    "RQC_RES_HIST_CFG",
-    "RQC_RES_SNAPSHOT",
-    "RQC_RES_EXCITED",
-    "RQC_RES_IQ_SUM",
     "RQC_OP_DEPTH",
 }
 

@@ -1,11 +1,26 @@
+RESULTS_CHECKERS := dv/checkers/rqc_results_chk.sv dv/checkers/rqc_shot_stats_chk.sv \
+	dv/checkers/rqc_histogram_chk.sv
+
 TESTS += results
 results_TOP := rqc_results
-results_FILES := rtl/rqc_results.f dv/checkers/rqc_results_chk.sv
+results_FILES := rtl/rqc_results.f $(RESULTS_CHECKERS)
 results_MODULE := test_results
 
 # The same tests from unknown register values, four-state
 TESTS += results_x_start
 results_x_start_TOP := rqc_results
-results_x_start_FILES := rtl/rqc_results.f dv/checkers/rqc_results_chk.sv
+results_x_start_FILES := rtl/rqc_results.f $(RESULTS_CHECKERS)
 results_x_start_MODULE := test_results
 results_x_start_START := x
+
+# Shot statistics: counts, histogram, IQ sums and snapshots
+TESTS += results_stats
+results_stats_TOP := rqc_results
+results_stats_FILES := rtl/rqc_results.f $(RESULTS_CHECKERS)
+results_stats_MODULE := test_results_stats
+
+TESTS += results_stats_x_start
+results_stats_x_start_TOP := rqc_results
+results_stats_x_start_FILES := rtl/rqc_results.f $(RESULTS_CHECKERS)
+results_stats_x_start_MODULE := test_results_stats
+results_stats_x_start_START := x

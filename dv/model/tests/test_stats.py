@@ -1,0 +1,56 @@
+from rqc_model.stats import LAG_DEPTH, Report, Stats, hist_bin, hist_cfg_word
+
+
+def test_bin_example_of_the_specification():
+    select = [3, 9]
+    assert hist_bin(1 << 3, select, 2) == 1
+    assert hist_bin(1 << 3 | 1 << 9, select, 2) == 3
+    assert hist_bin(1 << 9 | 1 << 4, select, 2) == 2
+    assert hist_bin(0xFFFF, [0] * 10, 12) == 0x3FF
+    assert hist_cfg_word(select, 2) == 2 << 40 | 9 << 4 | 3
+
+
+def test_window_in_marker_cycle_belongs_to_next_shot():
+    stats = Stats()
+    stats.step({0: Report(bit=1)})
+    stats.step({0: Report(bit=0), 8: Report(bit=1)}, (0, 1))
+    stats.step({}, (0, 1))
+    assert [bits for bits, _ in stats.closed] == [1, 1 << 8]
+
+
+def test_snapshot_intervals_and_cuts():
+    stats = Stats()
+    stats.configure([0, 8], 2)
+    stats.step({0: Report(bit=1, i=10, q=-1)})
+    stats.step({}, (0, 1))
+    stats.step({8: Report(bit=1, i=5)})
+    request = stats.cycle
+    stats.step({0: Report(i=7)}, (0, 1))
+    stats.step({}, (0, 1))
+    first = stats.snapshot(request, 2)
+    assert (first.counted, first.bins, first.excited[0], first.excited[8]) == (2, {1: 1, 2: 1}, 1, 1)
+    assert first.sum_i[0] == 10 and first.sum_i[8] == 5 and first.windows[0] == 1
+    second = stats.snapshot(stats.cycle, 3)
+    assert second.counted == 1 and second.sum_i[0] == 7 and second.bins == {0: 1}
+
+
+def test_lag_limit_loses_shots_beyond_sixteen():
+    stats = Stats()
+    for _ in range(LAG_DEPTH + 3):
+        stats.step({}, (0,))
+    for _ in range(LAG_DEPTH + 3):
+        stats.step({}, (1,))
+    assert stats.lost == set(range(LAG_DEPTH, LAG_DEPTH + 3))
+    expected = stats.snapshot(stats.cycle, LAG_DEPTH + 3)
+    assert expected.counted == LAG_DEPTH and expected.lost == 3
+
+
+def test_core_reset_drops_one_sided_and_open_shots():
+    stats = Stats()
+    stats.step({}, (0, 1))
+    stats.step({1: Report(bit=1)}, (0,))
+    stats.step({2: Report(bit=1)})
+    stats.core_reset()
+    assert stats.line_count == [1, 1] and stats.open_bits == [0, 0]
+    stats.step({}, (0, 1))
+    assert [bits for bits, _ in stats.closed] == [0, 0]

@@ -1,0 +1,307 @@
+"""Results statistics test: excited counts, histogram, IQ sums and snapshots."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from rqc_model.stats import LAG_DEPTH, QUBITS, Report, hist_bin
+from stats_env import (
+    BUSY,
+    EXCITED,
+    HIST_CFG,
+    HISTOGRAM,
+    IQ,
+    READY,
+    SHOT_COUNT,
+    SNAP_SHOTS,
+    SNAPSHOT,
+    SWEEP_CYCLES,
+    TAKE,
+    StatsBench,
+    shot_traffic,
+    shots_of_bits,
+)
+
+
+def random_select(rng, count):
+    return [rng.randrange(QUBITS) for _ in range(count)]
+
+
+async def started(dut):
+    bench = StatsBench(dut)
+    await bench.start()
+    # both histogram copies are cleared after rst_n
+    await bench.cycles(SWEEP_CYCLES + 8)
+    return bench
+
+
+@cocotb.test()
+async def counts_and_histogram(dut):
+    """Random shots, then one snapshot: every word against the model."""
+    bench = await started(dut)
+    rng = random.Random(101)
+    select = random_select(rng, 10)
+    await bench.configure(select, 10)
+    assert await bench.read(HIST_CFG) == (10 << 40 | sum(q << (4 * k) for k, q in enumerate(select)))
+    bench.play(shot_traffic(rng, 300))
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot()
+    assert expected.end == 300 and expected.counted == 300 and expected.lost == 0
+    assert sum(expected.bins.values()) == 300
+    assert await bench.read(SHOT_COUNT) == 300
+
+    # a smaller selection, and qubits chosen twice
+    select = [5, 12, 5]
+    await bench.configure(select, 3)
+    bench.play(shot_traffic(rng, 200, window_chance=0.6))
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot()
+    assert expected.counted == 200
+    assert all(number < 8 and (number & 1) == (number >> 2 & 1) for number in expected.bins)
+
+
+@cocotb.test()
+async def snapshot_while_running(dut):
+    """Snapshots taken while shots keep closing cover consecutive shots, none lost or repeated."""
+    bench = await started(dut)
+    rng = random.Random(202)
+    await bench.configure(random_select(rng, 6), 6)
+    bench.play(shot_traffic(rng, 1500, spacing=(3, 10)))
+    totals = 0
+    ends = []
+    for n in range(8):
+        await bench.cycles(rng.randint(0, 400))
+        expected = await bench.snapshot(full=n % 2 == 0, bins=None if n % 3 == 0 else range(64))
+        totals += expected.counted + expected.lost
+        ends.append(expected.end)
+        assert expected.lost == 0
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot()
+    totals += expected.counted
+    assert ends == sorted(ends)
+    assert expected.end == 1500 and totals == 1500, f"snapshots hold {totals} shots up to {expected.end}"
+
+
+@cocotb.test()
+async def same_bin_back_to_back(dut):
+    """Shots a cycle apart on one bin, on one bank and alternating, through every bypass."""
+    bench = await started(dut)
+    rng = random.Random(303)
+    await bench.configure([0, 8], 2)
+    a, b, c, d = 0b0, 0b1, 1 << 8, 1 << 8 | 1  # bins 0, 1, 2, 3; 0 and 2 share a bank
+    patterns = [
+        [b] * 16,
+        [a, a, a, c, a, c, c, a, a, c],
+        [a, b, a, b, a, a, b, b, a],
+        [d, d, b, d, b, b, d, c, a, d, d],
+        [rng.choice((a, b, c, d)) for _ in range(14)],
+    ]
+    for pattern in patterns:
+        bench.play(shots_of_bits(pattern, gap=1))
+        await bench.wait_traffic()
+        await bench.cycles(40)
+    expected = await bench.snapshot(bins=range(4))
+    assert expected.lost == 0
+    assert sum(expected.bins.values()) == sum(len(p) for p in patterns)
+
+    # a long run at one shot a cycle on one bin never falls behind
+    bench.play(shots_of_bits([d] * 200, gap=1))
+    await bench.wait_traffic()
+    await bench.cycles(40)
+    expected = await bench.snapshot(bins=range(4))
+    assert expected.bin(3) == 200 and expected.lost == 0
+
+
+@cocotb.test()
+async def clear(dut):
+    """CLEAR discards the shots up to its boundary, the next snapshot starts there."""
+    bench = await started(dut)
+    rng = random.Random(404)
+    await bench.configure(random_select(rng, 4), 4)
+    bench.play(shot_traffic(rng, 120))
+    await bench.cycles(300)
+    await bench.snapshot(clear=True)
+    assert await bench.read(SNAPSHOT) & (READY | BUSY) == 0
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot()
+    assert expected.end == 120
+    assert 0 < expected.counted < 120
+
+    # a clear when nothing runs takes effect at once, and a TAKE right after
+    # holds nothing
+    await bench.snapshot(clear=True)
+    expected = await bench.snapshot()
+    assert expected.counted == 0 and expected.end == 120
+
+    # TAKE and CLEAR together clear, and requests while busy are ignored
+    bench.play(shot_traffic(rng, 30))
+    cycle = await bench.write(SNAPSHOT, 3)
+    await bench.write(SNAPSHOT, TAKE)
+    value = await bench.read(SNAPSHOT)
+    assert value & (READY | BUSY) == BUSY
+    while value & BUSY:
+        await bench.cycles(8)
+        value = await bench.read(SNAPSHOT)
+    assert value & READY == 0
+    bench.model.snapshot(cycle, value >> 32, discard=True)
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot()
+    assert expected.end == 150
+
+
+@cocotb.test()
+async def core_reset_keeps_statistics(dut):
+    """A core reset keeps the statistics and the snapshot, and drops open and one-sided shots."""
+    bench = await started(dut)
+    rng = random.Random(505)
+    select = random_select(rng, 8)
+    await bench.configure(select, 8)
+    bench.play(shot_traffic(rng, 60))
+    await bench.wait_traffic()
+    await bench.cycles(10)
+    first = await bench.snapshot()
+
+    # feedline 0 two shots ahead with windows open on both, then a core reset
+    traffic = list(shot_traffic(rng, 40))
+    traffic += [({0: Report(bit=1, i=5, q=-7)}, (0,)), ({1: Report(bit=1, i=9)}, (0,)),
+                ({9: Report(bit=1, i=-3, q=4), 2: Report(bit=1)}, ())]
+    bench.play(traffic)
+    await bench.wait_traffic()
+    shots = await bench.read(SHOT_COUNT)
+    await bench.core_reset()
+    assert await bench.read(SHOT_COUNT) == shots
+    assert await bench.read(HIST_CFG) & 0xFFFFFFFF == sum(q << (4 * k) for k, q in enumerate(select)) & 0xFFFFFFFF
+    # the last snapshot reads the same after the core reset
+    await bench.check(first)
+
+    # the first cycle after the reset already counts
+    bench.play(shot_traffic(rng, 50))
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot()
+    assert expected.end == shots + 50 and expected.lost == 0
+
+    # a core reset while a snapshot waits for its boundary keeps the request
+    bench.play(shot_traffic(rng, 200))
+    await bench.cycles(100)
+    cycle = await bench.write(SNAPSHOT, TAKE)
+    await bench.cycles(200)
+    await bench.core_reset(cycles=2)
+    value = await bench.read(SNAPSHOT)
+    while value & BUSY:
+        await bench.cycles(8)
+        value = await bench.read(SNAPSHOT)
+    assert value & READY
+    expected = bench.model.snapshot(cycle, value >> 32)
+    await bench.check(expected)
+
+
+@cocotb.test()
+async def host_reads_under_traffic(dut):
+    """A ready snapshot reads the same while shots keep closing into the live copy."""
+    bench = await started(dut)
+    rng = random.Random(606)
+    await bench.configure([0, 1, 2, 3, 8, 9, 10, 11, 4, 12], 10)
+    bench.play(shot_traffic(rng, 150, window_chance=0.5))
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot(full=False, bins=range(0))
+    bins = sorted(expected.bins)
+    # heavy traffic now, every cycle a report on some tone and shots packed
+    bench.play(shot_traffic(rng, 400, spacing=(2, 4), jitter=1, window_chance=0.8))
+    for _ in range(3):
+        await bench.check(expected, full=True, bins=bins + [rng.randrange(1024) for _ in range(16)])
+    await bench.wait_traffic()
+    await bench.cycles(40)
+    later = await bench.snapshot(full=True)
+    assert later.end == 550 and later.lost == 0
+
+
+@cocotb.test()
+async def lag_limit(dut):
+    """A feedline 20 shots ahead keeps 16 and loses the rest, which LOST counts."""
+    bench = await started(dut)
+    await bench.configure([0, 8], 2)
+    ahead = 20
+    traffic = []
+    for _ in range(ahead):
+        traffic += [({0: Report(bit=1, i=1)}, ()), ({}, (0,)), ({}, ())]
+    for _ in range(ahead):
+        traffic += [({8: Report(bit=1, q=2)}, ()), ({}, (1,)), ({}, ()), ({}, ())]
+    bench.play(traffic)
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot(bins=range(4))
+    assert expected.lost == ahead - LAG_DEPTH and expected.counted == LAG_DEPTH
+    assert expected.bin(3) == LAG_DEPTH
+    assert expected.windows[0] == ahead and expected.windows[8] == ahead
+
+    # counting goes on normally afterwards
+    rng = random.Random(707)
+    bench.play(shot_traffic(rng, 50))
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot()
+    assert expected.lost == 0 and expected.counted == 50
+
+
+@cocotb.test()
+async def reset_clears(dut):
+    """rst_n in mid-traffic zeroes everything; shots right after it wait for the clearing."""
+    bench = await started(dut)
+    rng = random.Random(808)
+    await bench.configure(random_select(rng, 5), 5)
+    bench.play(shot_traffic(rng, 100))
+    await bench.wait_traffic()
+    await bench.snapshot(full=False, bins=range(0))
+    bench.play(shot_traffic(rng, 100))
+    await bench.cycles(150)
+    await bench.reset()
+    # the first cycle after reset
+    assert await bench.read(SNAPSHOT) == 0
+    assert await bench.read(HIST_CFG) == 0
+    await bench.check_zero(bins=range(8))
+    # ten shots close while the histogram copies are still being cleared
+    bench.play(shots_of_bits([rng.getrandbits(16) for _ in range(10)], gap=4))
+    await bench.wait_traffic()
+    expected = await bench.snapshot()
+    assert expected.counted == 10 and expected.bin(0) == 10
+
+
+@cocotb.test()
+async def snapshot_fields(dut):
+    """Bins hold what the qubit selection says, and strobes merge HIST_CFG bytes."""
+    bench = await started(dut)
+    await bench.write(HIST_CFG, 0xFFFF_FFFF_FFFF_FFFF)
+    assert await bench.read(HIST_CFG) == (1 << 44) - 1
+    await bench.write(HIST_CFG, 0x0000_0A00_0000_0821, strobe=0b0010_0011)
+    assert await bench.read(HIST_CFG) == 0xAFF_FFFF_0821
+    select = [1, 2, 8, 0] + [0xF] * 6
+    bench.model.configure(select, 10)
+    bits = [1 << 1, 1 << 2, 1 << 8, 1 << 15, 1 << 1 | 1 << 15, 0, 1]
+    bench.play(shots_of_bits(bits, gap=3))
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot(bins=range(1024))
+    assert [hist_bin(b, select, 10) for b in bits] == [1, 2, 4, 0x3F0, 0x3F1, 0, 8]
+    assert expected.bins == {1: 1, 2: 1, 4: 1, 0x3F0: 1, 0x3F1: 1, 0: 1, 8: 1}
+    assert expected.excited[1] == 2 and expected.excited[15] == 2
+
+
+@cocotb.test()
+async def unused_offsets(dut):
+    """Reserved words read zero and writes to read-only words change nothing."""
+    bench = await started(dut)
+    for addr in (SNAP_SHOTS, EXCITED, IQ + 0x18, HISTOGRAM):
+        await bench.write(addr, 0x1234)
+        assert await bench.read(addr) == 0
+    assert await bench.read(0x04000 + 0x138) == 0
+    assert await bench.read(0x04000 + 0x280) == 0
+    assert await bench.read(0x04000 + 0x600) == 0
+    await FallingEdge(dut.clk)

@@ -1,0 +1,365 @@
+`include "rqc_defs.vh"
+
+// Shot bits, excited counts and the snapshot boundary.
+// Each feedline keeps the last result bit of every tone in its open shot and
+// queues it at its marker. Once both feedlines have a shot we pair them, count
+// excited qubits and hand the histogram bin on. A snapshot request picks a
+// boundary shot, tells the IQ sums when each feedline passes it, and sends a
+// token down the histogram pipeline right behind the last shot before it.
+module rqc_shot_stats #(
+    parameter integer QUBITS    = `RQC_NUM_QUBITS,
+    parameter integer TONES     = `RQC_RO_TONES,
+    parameter integer COUNT_W   = `RQC_STATS_COUNT_W,
+    parameter integer BIN_W     = `RQC_HIST_BIN_W,
+    parameter integer LAG_DEPTH = `RQC_STATS_LAG_DEPTH
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      core_rst_n,
+    // readout
+    input  wire [        QUBITS-1:0] res_valid,
+    input  wire [        QUBITS-1:0] res_bit,
+    input  wire [               1:0] res_marker,
+    input  wire [     2*COUNT_W-1:0] line_shots,
+    // configuration and requests
+    input  wire [       4*BIN_W-1:0] hist_sel,
+    input  wire [               3:0] hist_count,
+    input  wire                      snap_take,
+    input  wire                      snap_clear,
+    // IQ sums
+    output wire [               1:0] capture,
+    // histogram
+    output wire                      hist_valid,
+    output wire                      hist_token,
+    output reg  [         BIN_W-1:0] hist_bin,
+    output wire                      hist_copy,
+    input  wire                      hist_ready,
+    input  wire                      token_done,
+    output reg                       sweep_start,
+    output wire                      frozen_copy,
+    input  wire                      sweep_busy,
+    input  wire                      sweep_done,
+    // snapshot
+    output reg                       snap_ready,
+    output wire                      snap_busy,
+    output reg  [       COUNT_W-1:0] snap_end,
+    output reg  [       COUNT_W-1:0] snap_counted,
+    output reg  [       COUNT_W-1:0] snap_lost,
+    output wire [QUBITS*COUNT_W-1:0] snap_excited
+);
+
+  localparam integer LINES = 2;
+  localparam [2:0] SNAP_IDLE = 3'd0;
+  localparam [2:0] SNAP_SWEEP = 3'd1;
+  localparam [2:0] SNAP_CLEARING = 3'd2;
+  localparam [2:0] SNAP_ARM = 3'd3;
+  localparam [2:0] SNAP_WAIT = 3'd4;
+  localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+
+  integer q;
+  integer k;
+  genvar g;
+
+  // Open shot of each feedline
+  reg [QUBITS-1:0] open_bits_reg;
+  reg [ LINES-1:0] open_any_reg;
+
+  always @(posedge clk) begin
+    for (q = 0; q < QUBITS; q = q + 1) begin
+      if (!core_rst_n) begin
+        open_bits_reg[q] <= 1'b0;
+      end else if (res_marker[q/TONES]) begin
+        open_bits_reg[q] <= res_valid[q] && res_bit[q];
+      end else if (res_valid[q]) begin
+        open_bits_reg[q] <= res_bit[q];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      open_any_reg <= {LINES{1'b0}};
+    end else begin
+      open_any_reg[0] <= (open_any_reg[0] && !res_marker[0]) || |res_valid[0+:TONES];
+      open_any_reg[1] <= (open_any_reg[1] && !res_marker[1]) || |res_valid[TONES+:TONES];
+    end
+  end
+
+  // Shots waiting for pairing. A marker's shot goes into its queue one cycle
+  // later, from registers, so core_rst_n and the markers only reach a flop.
+  // A core reset drops the shots that only one feedline has closed, the same
+  // as the shot counts do. We trim the queues from the second cycle of the
+  // reset on, after the last push from before it has landed, because the
+  // trim is two 32-bit subtractions. Pairing goes on in the first cycle of
+  // a core reset, because closed shots are kept, and pauses while we trim.
+  reg [LINES-1:0] push_reg;
+  reg [QUBITS-1:0] push_bits_reg;
+  reg trim_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_reg <= {LINES{1'b0}};
+      trim_reg <= 1'b0;
+    end else begin
+      push_reg <= core_rst_n ? res_marker : {LINES{1'b0}};
+      trim_reg <= !core_rst_n;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_marker != {LINES{1'b0}}) begin
+      push_bits_reg <= open_bits_reg;
+    end
+  end
+
+  wire pair_open = !trim_reg;
+
+  wire [LINES-1:0] head_valid;
+  wire [LINES-1:0] head_lost;
+  wire [QUBITS-1:0] head_bits;
+  wire [COUNT_W-1:0] total[0:LINES-1];
+  wire [COUNT_W-1:0] total_kept = (total[0] < total[1]) ? total[0] : total[1];
+  wire pair_pop;
+
+  generate
+    for (g = 0; g < LINES; g = g + 1) begin : g_line
+      rqc_shot_fifo #(
+          .DEPTH  (LAG_DEPTH),
+          .WIDTH  (TONES),
+          .COUNT_W(COUNT_W)
+      ) u_fifo (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .push          (push_reg[g]),
+          .push_bits     (push_bits_reg[TONES*g+:TONES]),
+          .pop           (pair_pop),
+          .truncate      (trim_reg),
+          .truncate_total(total_kept),
+          .head_valid    (head_valid[g]),
+          .head_lost     (head_lost[g]),
+          .head_bits     (head_bits[TONES*g+:TONES]),
+          .total         (total[g])
+      );
+    end
+  endgenerate
+
+  // Snapshot requests
+  reg [2:0] state_reg;
+  reg lead_marker_reg;
+  reg discard_reg;
+  reg token_pending_reg;
+  reg [LINES-1:0] captured_reg;
+  reg [COUNT_W-1:0] target_reg;
+  reg [COUNT_W-1:0] last_reg;
+  reg [COUNT_W-1:0] popped_reg;
+  reg live_copy_reg;
+
+  wire [COUNT_W-1:0] line0 = line_shots[0+:COUNT_W];
+  wire [COUNT_W-1:0] line1 = line_shots[COUNT_W+:COUNT_W];
+
+  // Leading feedline, with this cycle's markers
+  wire line0_ahead = line1 < line0;
+  wire lines_equal = line0 == line1;
+  wire [COUNT_W-1:0] line_max = line0_ahead ? line0 : line1;
+  wire lead_marker = core_rst_n && (lines_equal ? |res_marker : line0_ahead ? res_marker[0] : res_marker[1]);
+
+  // When both feedlines sit right after the same marker with nothing reported
+  // since, that marker is the boundary and we capture at once. Otherwise the
+  // boundary is the second marker after the leading feedline's count, which
+  // leaves a cycle to form it from registers before any feedline can reach it.
+  wire quiet = lines_equal && open_any_reg == {LINES{1'b0}};
+  wire arm = state_reg == SNAP_CLEARING && sweep_done;
+  wire [COUNT_W-1:0] lead_1 = last_reg + ONE;
+  wire [COUNT_W-1:0] lead_2 = last_reg + {{(COUNT_W - 2) {1'b0}}, 2'd2};
+  wire [COUNT_W-1:0] lead_3 = last_reg + {{(COUNT_W - 2) {1'b0}}, 2'd3};
+
+  assign capture[0] = (arm && quiet) || (state_reg == SNAP_WAIT && !captured_reg[0] &&
+      core_rst_n && res_marker[0] && line0 == last_reg);
+  assign capture[1] = (arm && quiet) || (state_reg == SNAP_WAIT && !captured_reg[1] &&
+      core_rst_n && res_marker[1] && line1 == last_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg   <= SNAP_IDLE;
+      discard_reg <= 1'b0;
+      sweep_start <= 1'b0;
+      snap_ready  <= 1'b0;
+    end else begin
+      sweep_start <= 1'b0;
+      case (state_reg)
+        SNAP_IDLE: begin
+          if (snap_take || snap_clear) begin
+            state_reg   <= SNAP_SWEEP;
+            discard_reg <= snap_clear;
+            snap_ready  <= 1'b0;
+          end
+        end
+        SNAP_SWEEP: begin
+          if (!sweep_busy) begin
+            state_reg   <= SNAP_CLEARING;
+            sweep_start <= 1'b1;
+          end
+        end
+        SNAP_CLEARING: begin
+          if (sweep_done) begin
+            state_reg <= quiet ? SNAP_WAIT : SNAP_ARM;
+          end
+        end
+        SNAP_ARM: begin
+          state_reg <= SNAP_WAIT;
+        end
+        default: begin
+          if (token_done) begin
+            state_reg  <= SNAP_IDLE;
+            snap_ready <= !discard_reg;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Boundary, in two steps unless quiet
+  always @(posedge clk) begin
+    if (arm) begin
+      target_reg      <= line0;
+      last_reg        <= line_max;
+      lead_marker_reg <= lead_marker;
+    end else if (state_reg == SNAP_ARM) begin
+      target_reg <= lead_marker_reg ? lead_3 : lead_2;
+      last_reg   <= lead_marker_reg ? lead_2 : lead_1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      captured_reg <= {LINES{1'b0}};
+    end else if (arm) begin
+      captured_reg <= {LINES{quiet}};
+    end else begin
+      captured_reg <= captured_reg | capture;
+    end
+  end
+
+  assign snap_busy   = state_reg != SNAP_IDLE;
+  assign frozen_copy = !live_copy_reg;
+
+  // Pairing. The token goes in once every shot before the boundary has been
+  // paired, and ahead of the first shot after it.
+  reg s_valid_reg;
+  reg s_token_reg;
+  reg s_lost_reg;
+  reg [QUBITS-1:0] s_bits_reg;
+
+  wire token_due = token_pending_reg && popped_reg == target_reg;
+  wire s_drop = !s_token_reg && s_lost_reg;
+  wire s_go = s_valid_reg && (s_drop || hist_ready);
+  wire s_free = !s_valid_reg || s_go;
+  wire load_token = pair_open && s_free && token_due;
+  wire load_shot = pair_open && s_free && !token_due && head_valid == {LINES{1'b1}};
+
+  assign pair_pop = load_shot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      token_pending_reg <= 1'b0;
+      popped_reg        <= {COUNT_W{1'b0}};
+    end else begin
+      if ((arm && quiet) || state_reg == SNAP_ARM) begin
+        token_pending_reg <= 1'b1;
+      end else if (load_token) begin
+        token_pending_reg <= 1'b0;
+      end
+      if (pair_pop) begin
+        popped_reg <= popped_reg + ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_valid_reg <= 1'b0;
+    end else if (s_free) begin
+      s_valid_reg <= load_token || load_shot;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_token || load_shot) begin
+      s_token_reg <= load_token;
+    end
+    if (load_shot) begin
+      s_lost_reg <= head_lost != {LINES{1'b0}};
+      s_bits_reg <= head_bits;
+    end
+  end
+
+  // Histogram bin: bit k is the bit of the k-th chosen qubit
+  always @(*) begin
+    hist_bin = {BIN_W{1'b0}};
+    for (k = 0; k < BIN_W; k = k + 1) begin
+      if (hist_count > k[3:0]) begin
+        hist_bin[k] = s_bits_reg[hist_sel[4*k+:4]];
+      end
+    end
+  end
+
+  assign hist_valid = s_valid_reg && !s_drop;
+  assign hist_token = s_token_reg;
+  assign hist_copy  = live_copy_reg;
+
+  // Counts of the live interval, moved to the snapshot by the token
+  wire token_go = s_go && s_token_reg;
+  wire shot_go = s_go && !s_token_reg && !s_lost_reg;
+  wire lost_go = s_go && s_drop;
+
+  reg [COUNT_W-1:0] live_counted_reg;
+  reg [COUNT_W-1:0] live_lost_reg;
+  reg [COUNT_W-1:0] live_excited_reg[0:QUBITS-1];
+  reg [COUNT_W-1:0] snap_excited_reg[0:QUBITS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_copy_reg    <= 1'b0;
+      live_counted_reg <= {COUNT_W{1'b0}};
+      live_lost_reg    <= {COUNT_W{1'b0}};
+      snap_end         <= {COUNT_W{1'b0}};
+      snap_counted     <= {COUNT_W{1'b0}};
+      snap_lost        <= {COUNT_W{1'b0}};
+    end else if (token_go) begin
+      live_copy_reg    <= !live_copy_reg;
+      live_counted_reg <= {COUNT_W{1'b0}};
+      live_lost_reg    <= {COUNT_W{1'b0}};
+      snap_end         <= target_reg;
+      snap_counted     <= live_counted_reg;
+      snap_lost        <= live_lost_reg;
+    end else begin
+      if (shot_go) begin
+        live_counted_reg <= live_counted_reg + ONE;
+      end
+      if (lost_go) begin
+        live_lost_reg <= live_lost_reg + ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (q = 0; q < QUBITS; q = q + 1) begin
+      if (!rst_n) begin
+        live_excited_reg[q] <= {COUNT_W{1'b0}};
+        snap_excited_reg[q] <= {COUNT_W{1'b0}};
+      end else if (token_go) begin
+        live_excited_reg[q] <= {COUNT_W{1'b0}};
+        snap_excited_reg[q] <= live_excited_reg[q];
+      end else if (shot_go && s_bits_reg[q]) begin
+        live_excited_reg[q] <= live_excited_reg[q] + ONE;
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < QUBITS; g = g + 1) begin : g_excited
+      assign snap_excited[COUNT_W*g+:COUNT_W] = snap_excited_reg[g];
+    end
+  endgenerate
+
+endmodule
