@@ -19,6 +19,12 @@ common_TOPS := rqc_ram_sp rqc_ram_1r1w rqc_clock_gate
 MACRO_MODELS := $(shell cat dv/macros/macros.f)
 list_tops = $(or $($(1)_TOPS),$(1))
 
+# slang waivers per list, each with its reason
+# The top leaves three unit outputs open: the XY phase accumulators (readout
+# uses the readout-drive ones), halt_pulse (ERR.HALT carries it) and lane_en
+# (the lanes gate their chip selects from their own state).
+rqc_top_SLANG_WAIVERS := -Wno-empty-output-connection
+
 # Elaboration tops
 ELAB_TOPS ?= rqc_ram_sp rqc_ram_1r1w rqc_wrappers_tb rqc_top
 rqc_ram_sp_ELAB_FILES := rtl/common.f
@@ -41,7 +47,7 @@ test_dut = $(or $($(1)_DUT),$($(1)_TOP))
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 test_dir = $(patsubst %/,%,$(dir $(firstword $(wildcard dv/tests/*/$($(1)_MODULE).py))))
 
-.PHONY: help lint test test-report elab venv tool-versions clean
+.PHONY: help lint test test-report test-model run-model elab venv tool-versions clean
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix test-verilator-,$(TESTS))
 .PHONY: $(addprefix run-sim-,$(TESTS)) $(addprefix run-verilator-,$(TESTS))
 
@@ -55,7 +61,12 @@ help:
 	@echo "make test-verilator-NAME  run one test under Verilator"
 	@echo "make test SIM=verilator   run every test under Verilator"
 	@echo "make test-report          totals of the last test runs"
+	@echo "make coverage             every test under Verilator, line, branch and cover-point coverage"
+	@echo "make coverage-report      coverage report of the last coverage runs"
 	@echo "make elab                 elaborate ELAB_TOPS with chip rules"
+	@echo "make synth                synthesize and time the full-size design"
+	@echo "make pnr [UNIT=name]      lay out every unit, or one, and prove it equal"
+	@echo "make gate-sim             run the top-level test on the synthesized netlist"
 	@echo "tests: $(TESTS)"
 
 # Python environment
@@ -87,8 +98,8 @@ $(BUILD)/lint/%.ok: rtl/%.f rtl/lint_waivers.vlt FORCE
 	    || { cat $(BUILD)/lint/$*.$$top.verilator-synthesis.log; exit 1; }; \
 	done
 	@echo "lint $*.f with slang"
-	@$(call lint_slang,$(call list_tops,$*),-f rtl/$*.f)
-	@$(call lint_slang,$(call list_tops,$*),-f rtl/$*.f,$(MACRO_MODELS),SYNTHESIS)
+	@$(call lint_slang,$(call list_tops,$*),$($*_SLANG_WAIVERS) -f rtl/$*.f)
+	@$(call lint_slang,$(call list_tops,$*),$($*_SLANG_WAIVERS) -f rtl/$*.f,$(MACRO_MODELS),SYNTHESIS)
 	@touch $@
 
 # Elaboration
@@ -149,13 +160,150 @@ test-verilator-$(1): run-verilator-$(1)
 endef
 $(foreach test,$(TESTS),$(eval $(call test_rules,$(test))))
 
+# Reference model self-checks, read like the simulator runs
+MODEL_RUN := $(BUILD)/test/model/pytest
+
+run-model: $(VENV)/.installed
+	@rm -rf $(MODEL_RUN)
+	@mkdir -p $(MODEL_RUN)
+	@echo "test model with pytest"
+	@PYTHONPATH=$(CURDIR)/dv/model PYTHONDONTWRITEBYTECODE=1 $(PYTHON) -m pytest -q -p no:cacheprovider \
+	  --junitxml=$(MODEL_RUN)/results.xml dv/model/tests > $(MODEL_RUN)/sim.log 2>&1; \
+	  echo $$? > $(MODEL_RUN)/sim.rc
+
+test-model: run-model
+	@$(CHECK_RESULTS) $(MODEL_RUN)
+
 test: $(VENV)/.installed
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(RUN_PREFIX),$(TESTS))
-	@$(CHECK_RESULTS) $(foreach test,$(TESTS),$(BUILD)/test/$(test)/$(SIM))
+	@$(MAKE) --no-print-directory -j$(JOBS) run-model $(addprefix $(RUN_PREFIX),$(TESTS))
+	@$(CHECK_RESULTS) $(MODEL_RUN) $(foreach test,$(TESTS),$(BUILD)/test/$(test)/$(SIM))
 
 # Totals of the last runs, without running anything
 test-report: $(VENV)/.installed
-	@$(CHECK_RESULTS) $(foreach test,$(TESTS),$(BUILD)/test/$(test)/$(SIM))
+	@$(CHECK_RESULTS) $(MODEL_RUN) $(foreach test,$(TESTS),$(BUILD)/test/$(test)/$(SIM))
+
+# Coverage
+# Every test runs again under Verilator with coverage, in a folder of its own,
+# and only runs in which every test case passed are merged. A test that only
+# changes the start state differs on the simulator alone, so it is not repeated.
+# The longest builds and runs start first.
+# COVERAGE_MIN=0 reports without the 90% check, and COVERAGE_POINTS=0 without
+# the check of the test plan's cover points.
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_TESTS ?= $(foreach test,$(TESTS),$(if $(filter x,$($(test)_START)),,$(test)))
+COVERAGE_FIRST ?= top readout tone_synth8 timeline flux
+coverage_order = $(foreach test,$(COVERAGE_FIRST),$(filter $(test),$(COVERAGE_TESTS))) \
+	$(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS))
+COVERAGE_MIN ?= 90
+COVERAGE_POINTS ?= 1
+COVERAGE_CONFIG_FILE := $(COVERAGE_BUILD)/exclusions.vlt
+COVERAGE_SCRIPT = $(PYTHON) dv/scripts/coverage_report.py
+
+.PHONY: coverage coverage-report
+
+coverage: $(VENV)/.installed
+	@rm -rf $(COVERAGE_BUILD)
+	@$(COVERAGE_SCRIPT) config $(COVERAGE_CONFIG_FILE)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_BUILD) VENV=$(VENV) \
+	  RTL_COVERAGE=1 COVERAGE_CONFIG=$(COVERAGE_CONFIG_FILE) $(COVERAGE_MAKE_FLAGS) \
+	  $(addprefix run-verilator-,$(coverage_order))
+	@$(MAKE) --no-print-directory coverage-report
+
+# Report of the last coverage runs, without running anything
+coverage-report: $(VENV)/.installed
+	@$(COVERAGE_SCRIPT) report \
+	  $(foreach test,$(COVERAGE_TESTS),$(COVERAGE_BUILD)/test/$(test)/verilator) \
+	  --merged $(COVERAGE_BUILD)/merged.dat --report $(COVERAGE_BUILD)/report.txt \
+	  --merge-command '$(COVERAGE_MERGE)' --annotate-command '$(COVERAGE_ANNOTATE)' \
+	  --annotate-dir $(COVERAGE_BUILD)/annotated \
+	  --min $(COVERAGE_MIN) --require-points $(COVERAGE_POINTS)
+
+# Synthesis and layout
+# make synth builds the full-size design at the slow corner and reports it in
+# build/syn. make pnr takes every unit through synthesis, layout and the
+# equivalence check in build/pnr, or one unit with UNIT=name. Units past
+# 40,000 cells are laid out at the sizes given here, as syn/README.rst says.
+UNITS := rqc_host_port rqc_calib_bank rqc_classical rqc_quantum_issue \
+	rqc_timeline rqc_tone_synth rqc_flux rqc_readout rqc_results rqc_power
+SYNTH_TOPS ?= $(if $(wildcard rtl/rqc_top.f),rqc_top,$(UNITS))
+rqc_top_KEEP := $(UNITS)
+
+# The timeline and readout have no size parameter yet, so their largest
+# blocks stand in for them, each from its unit's file list.
+PNR_UNITS ?= rqc_host_port rqc_calib_bank rqc_classical rqc_quantum_issue \
+	rqc_tone_synth rqc_flux rqc_results rqc_power \
+	rqc_event_queue rqc_arm_stage rqc_acq_tone
+rqc_flux_PNR_PARAMS := CHANNELS=2
+rqc_tone_synth_PNR_PARAMS := TONES=4
+rqc_event_queue_PNR_LIST := rtl/rqc_timeline.f
+rqc_arm_stage_PNR_LIST := rtl/rqc_timeline.f
+rqc_acq_tone_PNR_LIST := rtl/rqc_readout.f
+pnr_list = $(or $($(1)_PNR_LIST),rtl/$(1).f)
+PNR_DIR = $(BUILD)/pnr/$(1)
+
+.PHONY: synth pnr
+
+synth:
+	@$(MAKE) --no-print-directory -k $(addprefix $(BUILD)/syn/,$(addsuffix .done,$(SYNTH_TOPS)))
+	@python3 tools/report.py synth $(BUILD)/syn $(SYNTH_TOPS)
+
+$(BUILD)/syn/%.done: FORCE
+	@rm -rf $(BUILD)/syn/$* $@
+	@mkdir -p $(BUILD)/syn
+	@echo "synth $*"
+	@$(call synth_run,$*,rtl/$*.f,,$(BUILD)/syn/$*,$($*_KEEP)) > $(BUILD)/syn/$*.log 2>&1 \
+	  || { tail -20 $(BUILD)/syn/$*.log; exit 1; }
+	@touch $@
+
+pnr:
+	@$(MAKE) --no-print-directory -k $(addprefix $(BUILD)/pnr/,$(addsuffix .done,$(or $(UNIT),$(PNR_UNITS)))); \
+	  status=$$?; python3 tools/report.py pnr $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS)) && exit $$status
+
+$(BUILD)/pnr/%.done: FORCE
+	@rm -rf $(call PNR_DIR,$*) $@
+	@mkdir -p $(call PNR_DIR,$*)/eqcheck/in $(call pnr_results,$*,,$(call PNR_DIR,$*))
+	@echo "$(strip $($*_PNR_PARAMS) $(if $($*_PNR_LIST),block of $($*_PNR_LIST)))" > $(call PNR_DIR,$*)/params.txt
+	@echo "pnr $* synthesis"
+	@start=$$(date +%s); \
+	  $(call synth_run,$*,$(call pnr_list,$*),$($*_PNR_PARAMS),$(call PNR_DIR,$*)/synth,) \
+	  > $(call PNR_DIR,$*)/synth.log 2>&1 || { tail -20 $(call PNR_DIR,$*)/synth.log; exit 1; }; \
+	  echo "synth $$(( $$(date +%s) - start ))" >> $(call PNR_DIR,$*)/runtime.txt
+	@cp $(call PNR_DIR,$*)/synth/netlist.v $(call pnr_results,$*,,$(call PNR_DIR,$*))/1_2_yosys.v
+	@cp syn/rqc.sdc $(call pnr_results,$*,,$(call PNR_DIR,$*))/1_2_yosys.sdc
+	@echo "pnr $* layout"
+	@start=$$(date +%s); \
+	  $(call pnr_run,$*,$($*_PNR_PARAMS),$(call PNR_DIR,$*),$(call pnr_list,$*)) \
+	  > $(call PNR_DIR,$*)/layout.log 2>&1 || { tail -20 $(call PNR_DIR,$*)/layout.log; exit 1; }; \
+	  echo "layout $$(( $$(date +%s) - start ))" >> $(call PNR_DIR,$*)/runtime.txt
+	@echo "pnr $* equivalence"
+	@cp $(call pnr_results,$*,,$(call PNR_DIR,$*))/6_final.v $(call PNR_DIR,$*)/eqcheck/in/net.v
+	@cp -r $(call PNR_DIR,$*)/synth/stages $(call PNR_DIR,$*)/eqcheck/in/stages
+	@$(call eq_ref,$*,$(call pnr_list,$*),$($*_PNR_PARAMS),$(call PNR_DIR,$*)/eqcheck/in/ref.v) \
+	  > $(call PNR_DIR,$*)/eqcheck/ref.log 2>&1 || { cat $(call PNR_DIR,$*)/eqcheck/ref.log; exit 1; }
+	@$(call eq_job,$*,$(call PNR_DIR,$*)/eqcheck/in/ref.v) > $(call PNR_DIR,$*)/eqcheck/job.yaml
+	@start=$$(date +%s); \
+	  ( $(call eq_run,$(call PNR_DIR,$*)/eqcheck) ) > $(call PNR_DIR,$*)/eqcheck/eqcheck.out 2>&1; \
+	  echo $$? > $(call PNR_DIR,$*)/eqcheck/rc; \
+	  echo "eqcheck $$(( $$(date +%s) - start ))" >> $(call PNR_DIR,$*)/runtime.txt
+	@touch $@
+
+# Gate-level check
+# The netlist of make synth runs the Bell-state test in four states from
+# unknown values. The bench flags any DAC word that is unknown in a cycle
+# after reset.
+GATE_NETLIST = $(BUILD)/syn/rqc_top/netlist.v
+gate_top_TOP := rqc_top
+gate_top_MODULE := test_top
+gate_top_FILES = $(GATE_SIM_OPTIONS) $(GATE_NETLIST) $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS)
+gate_top_START := x
+gate_top_TIMEOUT := 14400
+$(eval $(call test_rules,gate_top))
+
+.PHONY: gate-sim
+
+gate-sim:
+	@test -f $(GATE_NETLIST) || { echo "gate-sim: $(GATE_NETLIST) is missing, run make synth first"; exit 1; }
+	@$(MAKE) --no-print-directory test-gate_top TESTCASE=bell_state
 
 tool-versions:
 	@for command in $(TOOL_VERSION_COMMANDS); do \
@@ -163,6 +311,28 @@ tool-versions:
 	  command -v $$tool > /dev/null || { echo "$$tool: not found"; exit 1; }; \
 	  echo "$$command: $$($$command 2>&1 | head -1)"; \
 	done
+
+# Formal proofs
+# Each formal/NAME.sby runs all of its tasks. sby exits non-zero unless every
+# task proves or reaches every cover, so a failed, undecided or timed-out
+# proof fails the target.
+FORMAL_PROOFS := $(patsubst formal/%.sby,%,$(sort $(wildcard formal/*.sby)))
+FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(FORMAL_PROOFS)))
+
+.PHONY: formal
+
+formal:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_STAMPS)
+	@echo "formal proved: $(FORMAL_PROOFS)"
+
+$(BUILD)/formal/%.ok: formal/%.sby FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "formal $*"
+	@sby -f --prefix $(BUILD)/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	  || { grep -E 'summary: (engine|  |unreached)|DONE|ERROR' $(BUILD)/formal/$*.log; exit 1; }
+	@grep -h 'DONE' $(BUILD)/formal/$*.log
+	@touch $@
 
 clean:
 	rm -rf $(BUILD)

@@ -68,11 +68,13 @@ def run_one(row, venv, timeout):
     problem = apply(row, tree)
     if problem:
         return row, f"not applied ({problem})"
-    command = ["make", "--no-print-directory", f"VENV={venv}", f"run-sim-{row['test']}",
-               f"{row['test']}_TIMEOUT={timeout}"]
+    test, _, testcase = row["test"].partition(":")
+    command = ["make", "--no-print-directory", f"VENV={venv}", f"run-sim-{test}", f"{test}_TIMEOUT={timeout}"]
+    if testcase:
+        command.append(f"TESTCASE={testcase}")
     subprocess.run(command, cwd=tree, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                    stdin=subprocess.DEVNULL, check=False)
-    return row, verdict(tree / "build" / "test" / row["test"])
+    return row, verdict(tree / "build" / "test" / test)
 
 
 def main():
@@ -80,6 +82,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--all", action="store_true", help="run every unit, not only the enabled ones")
+    parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
@@ -88,6 +91,8 @@ def main():
     if ENABLED.exists():
         enabled = {line.split("#")[0].strip() for line in ENABLED.read_text().splitlines()} - {""}
     chosen = [row for row in rows if args.all or row["unit"] in enabled]
+    if args.only:
+        chosen = [row for row in chosen if row["id"] in args.only]
     skipped = [row for row in rows if row not in chosen]
 
     venv = (ROOT / "build" / "venv").resolve()
