@@ -48,7 +48,7 @@ one register bus with a request line and an acknowledge per target.
      - in
      - Read data, valid with the acknowledge
 
-One access is outstanding at a time. ``rb_addr`` is the full byte address of
+A write is acknowledged with zero read data. One access is outstanding at a time. ``rb_addr`` is the full byte address of
 the 64-bit word. A target may hold its acknowledge back (the calibration bank
 does so for shadow writes during a commit copy).
 

@@ -378,3 +378,20 @@ async def opcode_reads_every_cycle(dut):
     await bench.commit()
     await bench.check_table(order * 2)
     assert bench.op_reads >= 4 * ENTRIES
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def write_acknowledge_carries_no_data(dut):
+    """A register-bus write is acknowledged with zero read data, on the shadow and table windows."""
+    bench = Bench(dut)
+    await bench.reset()
+    await bench.load_registers(random_calibration(bench.rng))
+    addresses = [CAL_SHADOW + 8 * index for index in range(0, 0x100, 7)]
+    addresses += [OPTABLE + 8 * index for index in range(0, 64)]
+    for address in addresses:
+        value = bench.rng.getrandbits(64) | 1
+        bench.model.write(address, value, 0xFF)
+        data, _ = await bench.access(address, value)
+        assert data == 0, f"write to 0x{address:05x} acknowledged with data 0x{data:016x}"
+    for address in addresses[:8]:
+        await bench.check_read(address)

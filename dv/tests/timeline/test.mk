@@ -3,3 +3,9 @@ timeline_TOP := rqc_timeline
 timeline_FILES := rtl/rqc_timeline.f dv/checkers/rqc_timeline_chk.f
 timeline_MODULE := test_timeline
 timeline_TIMEOUT := 1500
+
+TESTS += timeline_info
+timeline_info_TOP := rqc_timeline
+timeline_info_FILES := rtl/rqc_timeline.f dv/checkers/rqc_timeline_chk.f
+timeline_info_MODULE := test_timeline_info
+timeline_info_TIMEOUT := 900
