@@ -47,7 +47,7 @@ test_dut = $(or $($(1)_DUT),$($(1)_TOP))
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 test_dir = $(patsubst %/,%,$(dir $(firstword $(wildcard dv/tests/*/$($(1)_MODULE).py))))
 
-.PHONY: help lint test test-report test-model run-model elab venv tool-versions clean
+.PHONY: help lint test test-report test-model run-model mutants mutants-prove elab venv tool-versions clean
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix test-verilator-,$(TESTS))
 .PHONY: $(addprefix run-sim-,$(TESTS)) $(addprefix run-verilator-,$(TESTS))
 
@@ -63,6 +63,7 @@ help:
 	@echo "make test-report          totals of the last test runs"
 	@echo "make coverage             every test under Verilator, line, branch and cover-point coverage"
 	@echo "make coverage-report      coverage report of the last coverage runs"
+	@echo "make mutants              run the mutant table against its tests"
 	@echo "make elab                 elaborate ELAB_TOPS with chip rules"
 	@echo "make synth                synthesize and time the full-size design"
 	@echo "make pnr [UNIT=name]      lay out every unit, or one, and prove it equal"
@@ -177,6 +178,16 @@ test-model: run-model
 test: $(VENV)/.installed
 	@$(MAKE) --no-print-directory -j$(JOBS) run-model $(addprefix $(RUN_PREFIX),$(TESTS))
 	@$(CHECK_RESULTS) $(MODEL_RUN) $(foreach test,$(TESTS),$(BUILD)/test/$(test)/$(SIM))
+
+# Mutants
+# Each mutant of dv/mutants/mutants.tsv is applied to a copy of the tree and
+# run against its test; units listed in dv/mutants/enabled.txt take part.
+mutants: $(VENV)/.installed
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+# Equivalence proofs of surviving mutants, outside CI (a few minutes each)
+mutants-prove:
+	@python3 dv/mutants/prove.py $(MUTANT_IDS)
 
 # Totals of the last runs, without running anything
 test-report: $(VENV)/.installed
