@@ -1,6 +1,6 @@
 TESTS += quantum_issue
 quantum_issue_TOP := rqc_quantum_issue
-quantum_issue_FILES := rtl/rqc_quantum_issue.f dv/checkers/rqc_issue_chk.sv
+quantum_issue_FILES := rtl/rqc_quantum_issue.f dv/checkers/rqc_issue_chk.sv dv/checkers/rqc_issue_formal_twin.sv
 quantum_issue_MODULE := test_quantum_issue
 quantum_issue_TIMEOUT := 1200
 

@@ -1,0 +1,186 @@
+// Concurrent twins of the commit proof's properties on the calibration bank
+module rqc_commit_formal_twin (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          rb_cal_req,
+    input logic          rb_cal_ack,
+    input logic          rb_we,
+    input logic [  19:0] rb_addr,
+    input logic [  63:0] rb_wdata,
+    input logic [   7:0] rb_wstrb,
+    input logic          commit_pending,
+    input logic          core_running,
+    input logic          issue_at_shot,
+    input logic          timeline_drained,
+    input logic          copy_busy,
+    input logic          commit_done_pulse,
+    input logic [  15:0] version,
+    input logic [3071:0] active_values,
+    input logic          active_write,
+    input logic [   7:0] active_addr,
+    input logic          shadow_write,
+    input logic          entry_check,
+    input logic          entry_match
+);
+
+  localparam int COPY_CYCLES = 257;
+  localparam int ENTRIES = 256;
+
+  // Checks start with the first reset, since state before it is random
+  logic seen_reset;
+
+  initial seen_reset = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_reset <= 1'b1;
+    end
+  end
+
+  // Previous cycle, and the copy cycle: 1 in the first copy_busy cycle, 257
+  // in the last
+  wire start_rule = commit_pending && timeline_drained && (!core_running || issue_at_shot);
+
+  logic running_before;
+  logic [15:0] version_before;
+  logic [3071:0] active_before;
+  logic busy_before;
+  logic done_before;
+  logic start_before;
+  logic [8:0] copy_count;
+
+  always @(posedge clk) begin
+    running_before <= rst_n;
+    version_before <= version;
+    active_before  <= active_values;
+    busy_before    <= copy_busy;
+    done_before    <= commit_done_pulse;
+    start_before   <= start_rule;
+    if (!rst_n || !copy_busy) begin
+      copy_count <= '0;
+    end else begin
+      copy_count <= copy_count + 1'b1;
+    end
+  end
+
+  wire  [ 8:0] copy_index = copy_busy ? copy_count + 1'b1 : '0;
+  wire         copy_start = running_before && copy_busy && !busy_before;
+
+  // Register bus: one access outstanding, fields stable until the acknowledge
+  logic        outstanding;
+  logic [92:0] request_fields;
+
+  wire  [92:0] fields = {rb_we, rb_addr, rb_wdata, rb_wstrb};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+    end else if (rb_cal_req) begin
+      outstanding <= 1'b1;
+    end else if (rb_cal_ack) begin
+      outstanding <= 1'b0;
+    end
+    if (rb_cal_req) begin
+      request_fields <= fields;
+    end
+  end
+
+  wire waiting = outstanding && !rb_cal_ack;
+
+  // Environment the proof assumes
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) rb_cal_req |-> !waiting)
+  else $error("second register bus request before the acknowledge");
+
+  a_fields_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) waiting |-> fields == request_fields)
+  else $error("register bus fields changed before the acknowledge");
+
+  // Version and copy window
+  a_version_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      running_before && version != version_before |-> commit_done_pulse)
+  else $error("version changed outside commit_done_pulse");
+
+  a_version_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      running_before && commit_done_pulse |-> version == version_before + 1'b1)
+  else $error("version did not step by one");
+
+  a_done_ends_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      running_before |-> commit_done_pulse == (busy_before && !copy_busy))
+  else $error("commit_done_pulse not at the end of the copy");
+
+  a_copy_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      copy_start |-> copy_busy [* COPY_CYCLES] ##1 !copy_busy)
+  else $error("copy_busy not high for exactly %0d cycles", COPY_CYCLES);
+
+  // Start rule
+  a_start_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      copy_start |-> start_before && !done_before)
+  else $error("copy started outside the start rule");
+
+  a_start_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      start_rule && !copy_busy && !commit_done_pulse |=> copy_busy)
+  else $error("start rule met but no copy started");
+
+  // The active copy changes only inside the copy
+  a_registers_at_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      running_before && active_values != active_before |-> copy_index == 9'd2)
+  else $error("active registers changed outside the copy's first cycle");
+
+  a_table_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      copy_start |=> active_write [* ENTRIES] ##1 !active_write)
+  else $error("active table not written in the last %0d copy cycles", ENTRIES);
+
+  a_table_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      active_write |-> copy_index >= 9'd2 && active_addr == 8'(copy_index - 9'd2))
+  else $error("active entry %0d written out of order", active_addr);
+
+  a_shadow_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) copy_busy |-> !shadow_write)
+  else $error("shadow copy written during the copy");
+
+  // The new version is the shadow copy
+  a_entry_copied :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      entry_check && active_write |-> entry_match)
+  else $error("active entry %0d differs from the shadow entry", active_addr);
+
+endmodule
+
+bind rqc_calib_bank rqc_commit_formal_twin u_commit_formal_twin (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rb_cal_req(rb_cal_req),
+    .rb_cal_ack(rb_cal_ack),
+    .rb_we(rb_we),
+    .rb_addr(rb_addr),
+    .rb_wdata(rb_wdata),
+    .rb_wstrb(rb_wstrb),
+    .commit_pending(commit_pending),
+    .core_running(core_running),
+    .issue_at_shot(issue_at_shot),
+    .timeline_drained(timeline_drained),
+    .copy_busy(copy_busy),
+    .commit_done_pulse(commit_done_pulse),
+    .version(version),
+    .active_values({tone_freq, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr}),
+    .active_write(u_table.u_active_ram.cs && u_table.u_active_ram.we),
+    .active_addr(u_table.u_active_ram.addr),
+    .shadow_write(u_regs.wr_en || (u_table.u_shadow_ram.cs && u_table.u_shadow_ram.we)),
+`ifdef RQC_RAM_MACROS
+    .entry_check(1'b0),
+    .entry_match(1'b0)
+`else
+    .entry_check(1'b1),
+    .entry_match(u_table.u_active_ram.wdata == u_table.u_shadow_ram.g_flops.mem[u_table.wr_ptr_reg])
+`endif
+);

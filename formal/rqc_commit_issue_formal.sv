@@ -1,0 +1,155 @@
+`include "rqc_defs.vh"
+
+// Proof harness for quantum issue against the commit copy
+module rqc_commit_issue_formal (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      core_rst_n,
+    input logic                      s_qi_valid,
+    input logic [               2:0] s_qi_kind,
+    input logic [              31:0] s_qi_data,
+    input logic [`RQC_NUM_LANES-1:0] m_q_ready,
+    input logic                      run_pulse,
+    input logic [   `RQC_TIME_W-1:0] timebase,
+    input logic                      commit_pending,
+    input logic [               5:0] credits_free,
+    input logic [               5:0] record_reserve,
+    input logic                      core_running,
+    input logic                      lanes_quiet
+);
+
+  // Quantum issue
+  logic                                   op_rd_en;
+  logic [                            7:0] op_rd_addr;
+  logic [            `RQC_OP_ENTRY_W-1:0] op_rd_data;
+  logic [             `RQC_NUM_LANES-1:0] m_q_valid;
+  logic                                   copy_busy;
+  logic                                   issue_idle;
+  logic                                   issue_at_shot;
+
+  // Outputs outside the proof
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                   s_qi_ready;
+  logic [`RQC_NUM_LANES*`RQC_ENTRY_W-1:0] m_q_entry;
+  logic [ `RQC_NUM_QUBITS*`RQC_SEQ_W-1:0] issued_count;
+  logic [                `RQC_TIME_W-1:0] cursor_start;
+  logic [                            1:0] credit_take;
+  logic [                 `RQC_ERR_W-1:0] err_set;
+  logic                                   err_info_pulse;
+  logic [                           12:0] err_info;
+  // verilator lint_on UNUSEDSIGNAL
+
+  rqc_quantum_issue u_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .core_rst_n    (core_rst_n),
+      .s_qi_valid    (s_qi_valid),
+      .s_qi_kind     (s_qi_kind),
+      .s_qi_data     (s_qi_data),
+      .s_qi_ready    (s_qi_ready),
+      .op_rd_en      (op_rd_en),
+      .op_rd_addr    (op_rd_addr),
+      .op_rd_data    (op_rd_data),
+      .m_q_valid     (m_q_valid),
+      .m_q_entry     (m_q_entry),
+      .m_q_ready     (m_q_ready),
+      .run_pulse     (run_pulse),
+      .timebase      (timebase),
+      .copy_busy     (copy_busy),
+      .commit_pending(commit_pending),
+      .credits_free  (credits_free),
+      .record_reserve(record_reserve),
+      .issue_idle    (issue_idle),
+      .issue_at_shot (issue_at_shot),
+      .issued_count  (issued_count),
+      .cursor_start  (cursor_start),
+      .credit_take   (credit_take),
+      .err_set       (err_set),
+      .err_info_pulse(err_info_pulse),
+      .err_info      (err_info)
+  );
+
+  // Calibration bank outputs outside the proof
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          commit_done_pulse;
+  logic                          rb_cal_ack;
+  logic [                  63:0] rb_cal_rdata;
+  logic [    `RQC_VERSION_W-1:0] version;
+  logic [ `RQC_NUM_TONES*32-1:0] tone_freq;
+  logic [ `RQC_NUM_TONES*16-1:0] tone_amp;
+  logic [  `RQC_NUM_FLUX*16-1:0] flux_scale;
+  logic [  `RQC_NUM_FLUX*16-1:0] flux_offset;
+  logic [`RQC_NUM_QUBITS*16-1:0] disc_cos;
+  logic [`RQC_NUM_QUBITS*16-1:0] disc_sin;
+  logic [`RQC_NUM_QUBITS*32-1:0] disc_thr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Drained as the top level forms it, with the lanes and results free
+  wire                           timeline_drained = lanes_quiet && (issue_idle || issue_at_shot);
+
+  // The register bus is left idle because it never touches the commit
+  // control
+  rqc_calib_bank u_bank (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rb_cal_req       (1'b0),
+      .rb_we            (1'b0),
+      .rb_addr          ('0),
+      .rb_wdata         ('0),
+      .rb_wstrb         ('0),
+      .rb_cal_ack       (rb_cal_ack),
+      .rb_cal_rdata     (rb_cal_rdata),
+      .commit_pending   (commit_pending),
+      .core_running     (core_running),
+      .issue_at_shot    (issue_at_shot),
+      .timeline_drained (timeline_drained),
+      .copy_busy        (copy_busy),
+      .commit_done_pulse(commit_done_pulse),
+      .version          (version),
+      .op_rd_en         (op_rd_en),
+      .op_rd_addr       (op_rd_addr),
+      .op_rd_data       (op_rd_data),
+      .tone_freq        (tone_freq),
+      .tone_amp         (tone_amp),
+      .flux_scale       (flux_scale),
+      .flux_offset      (flux_offset),
+      .disc_cos         (disc_cos),
+      .disc_sin         (disc_sin),
+      .disc_thr         (disc_thr)
+  );
+
+  // Start in reset
+  logic started_reg;
+
+  initial started_reg = 1'b0;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_reg) assume (!rst_n);
+  end
+
+  // No lookup, no queue write and nothing in flight in issue during a copy
+  wire pipe_empty = !u_issue.s1_valid_reg && !u_issue.expand_busy;
+  wire shot_wait = u_issue.shot_state_reg == 2'd2;
+
+  always_ff @(posedge clk) begin
+    if (started_reg && rst_n) begin
+      a_no_lookup_in_copy : assert (!(op_rd_en && copy_busy));
+      a_no_write_in_copy : assert (!(copy_busy && m_q_valid != '0));
+      a_empty_in_copy : assert (!copy_busy || pipe_empty);
+      a_empty_at_shot : assert (!shot_wait || pipe_empty);
+    end
+  end
+
+  // Reachability
+  always_ff @(posedge clk) begin
+    if (started_reg && rst_n) begin
+      c_copy_at_shot : cover (copy_busy && issue_at_shot);
+      c_lookup_while_pending : cover (op_rd_en && commit_pending);
+    end
+  end
+
+endmodule
