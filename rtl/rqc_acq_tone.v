@@ -444,6 +444,6 @@ module rqc_acq_tone (
 
   assign busy = pend_valid || phase_active || |token_valid || read_active || shift_valid ||
       kernel_token || product_token || sum_token || acc_done || |settle || rotate_token ||
-      result_token || host_read_reg;
+      result_token;
 
 endmodule

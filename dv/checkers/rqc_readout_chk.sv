@@ -125,12 +125,16 @@ module rqc_feedline_chk #(
   assert property (disable iff (!core_rst_n) muted_overflow == 0);
 
   // Busy holds while anything is in flight, so the lane clock never stops a
-  // window, a muted slot, a pending marker or a result register. A host read
-  // keeps its tone busy for a cycle, under the clock the power manager opens.
+  // window, a muted slot, a pending marker or a result register. Host reads
+  // do not count: the power manager opens the clock for them, and a busy lane
+  // would make the block look undrained and refuse the rest of the burst.
   a_busy :
-  assert property (disable iff (!core_rst_n) (tone_busy != 0 && !$past(
-      host_read
-  ) || muted_any || group_used != 0 || res_valid != 0 || res_marker) |-> busy);
+  assert property (disable iff (!core_rst_n) (tone_busy != 0 || muted_any || group_used != 0 ||
+      res_valid != 0 || res_marker) |-> busy);
+
+  a_host_read_not_busy :
+  assert property (disable iff (!core_rst_n) host_read && tone_busy == 0 && !muted_any &&
+      group_used == 0 |=> tone_busy == 0);
 
   // Weight read data only in the second cycle after a read of this feedline
   a_rdata :
