@@ -1092,7 +1092,8 @@ Shots and commits
 
 QSHOT writes a shot marker into both acquisition queues at the cursor. A
 shot closes when both feedlines' markers have passed every earlier window.
-Then issue moves the cursor to at least ``TIMEBASE + 192``. Before it does,
+Then issue moves the cursor to at least ``TIMEBASE + 192``, taking the
+timebase of the cycle in which issue leaves the boundary. Before it does,
 issue stalls while fewer credits are free than RECORD_CFG asks, and while a
 commit is pending it stalls until the block's timeline is drained, the commit
 copy runs and the version steps.

@@ -320,7 +320,7 @@ At QSHOT the markers go out like a step, dispatch stops until they are
 written, and issue then raises ``issue_at_shot`` until ``credits_free`` is
 at least ``record_reserve``, ``commit_pending`` is low and ``copy_busy`` is
 low. In the cycle it leaves, the cursor becomes at least the timebase plus
-96. ``issue_at_shot`` is the state register itself, so a commit that sees it
+192 (four times the rebase lead). ``issue_at_shot`` is the state register itself, so a commit that sees it
 high can rely on issue still being there. Nothing is looked up or written
 while ``copy_busy`` is high. The copy must start only while ``issue_at_shot``
 or ``issue_idle`` is high, or an operation already looked up would play
@@ -328,7 +328,7 @@ under the new version.
 
 ``run_pulse`` must be high only in the cycle a RUN takes effect (core not
 RUNNING, no STOP or CORE_RESET in the same write), because issue loads the
-cursor with ``timebase + 96`` on every pulse.
+cursor with ``timebase + 192`` on every pulse.
 
 A layer of one mask write and a bundle of four single-step operations takes
 six cycles at dispatch and four at expansion, so layers are sustained every

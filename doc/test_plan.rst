@@ -1,0 +1,542 @@
+Roanoke-QCP test plan
+=====================
+
+Every unit is checked by cocotb tests written from the interface
+specification, with expected values from the reference model in
+``dv/model``. Handshake, FIFO and ordering rules sit in bound checkers
+(``dv/checkers``) that every test of the unit compiles in. Each test is a
+make target, ``make test-NAME``, and a test case is named below as
+``NAME: case``. The tests run on the simulator in CI and again under
+Verilator for coverage.
+
+Coverage
+--------
+
+``make coverage`` runs every test under Verilator with line, branch and user
+coverage and merges the runs in which every test case passed. A run with a
+failing case is left out of the merge, so the numbers never count code that
+a failing test reached. The goal is the requirements' figure, 90% of the RTL's
+lines and 90% of its branches, both counted over ``rtl/*.v``.
+
+We count per source line. A line or branch is hit when any instance of its
+module, in any parameter set and any run, reached it. The report also gives
+the figure counted per instance, for reference. Lines are the statements of
+``always`` blocks and the lines of every ``?:``. A continuous assignment
+without a condition has no coverage point, because it is evaluated whenever
+its module is. Branches are both arms of every ``if`` (a missing ``else``
+included), every arm of an ``else if`` chain, every ``case`` item and both
+sides of every ``?:``. Code in a ``generate`` branch that no test elaborates
+has no coverage point, so it counts neither way, and the report lists every
+RTL file that has no point at all.
+
+An exclusion is a line range of one file in ``dv/coverage/exclusions.txt``
+with its reason. Coverage is turned off on those lines when the tests are
+built, and the report prints every exclusion with its reason. We exclude only
+code that cannot or need not be reached by a test (a generated constant
+table, for example), never code that a test has merely not reached yet.
+
+The report (``build/coverage/report.txt``) gives lines and branches per file,
+per unit and in total, the least covered files with their missed lines and
+branches, and the state of every cover point below. The annotated sources in
+``build/coverage/annotated`` mark every line with its count. ``make
+coverage-report`` prints the report again from the last runs.
+
+Cover points
+~~~~~~~~~~~~
+
+A cover point is a labelled ``cover property`` in the unit's bound checker,
+with the label given in the tables below. The report counts each label over
+the merged runs, and ``make coverage`` fails while a cover point of this plan
+is never hit or not found. ``COVERAGE_POINTS=0`` turns that check into a
+report only, and ``COVERAGE_MIN=0`` does the same for the line and branch
+figure.
+
+Host port
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - INCR, FIXED and WRAP bursts, narrow sizes, byte strobes, backpressure
+       on every channel
+     - ``host_port: random_bursts_with_backpressure``
+   * - Wide words of envelope, weight and opcode memories from one holding
+       register per window kind
+     - ``host_port: wide_word_holding``
+   * - SLVERR on program access while running and on lane memories while not
+       drained, DECERR outside the windows, a burst across windows answered
+       beat by beat
+     - ``host_port: slverr_and_decerr``
+   * - Register reset values, field masks, pulses, sticky bits and ``irq``
+     - ``host_port: control_and_status_registers``
+   * - Nothing accepted during ``rst_n``, an access in the first cycle after
+       it, ``rst_n`` in mid-burst
+     - ``host_port: first_cycle_after_reset``, ``one_beat_in_first_cycle``,
+       ``reset_in_mid_burst``
+   * - A read and a write of one word in one cycle
+     - ``host_port: write_and_read_meet``
+   * - Fetch and pipeline accesses before the host, no pipeline store lost to
+       a merged host write
+     - ``host_port: core_ports_share_the_rams``
+   * - One beat a cycle on lane memories, two cycles per 64-bit RAM beat
+     - ``host_port: burst_throughput``
+   * - Register header agrees with the shared include
+     - ``regs_header: header_matches_include``, ``check_finds_faults``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_host_wrap_burst``
+     - A WRAP burst that wraps at its boundary
+   * - ``cp_host_narrow_strobe``
+     - A narrow beat with a partial strobe
+   * - ``cp_host_window_crossing``
+     - A burst whose beats get different responses
+   * - ``cp_host_busy_write``
+     - A program write refused while the core runs
+   * - ``cp_host_read_meets_write``
+     - A read and a write of one word accepted in one cycle
+   * - ``cp_host_spad_collision``
+     - A host write with a partial strobe and a pipeline store to one
+       scratchpad word while the host write merges
+   * - ``cp_host_first_cycle``
+     - An address accepted in the first cycle after ``rst_n``
+
+Calibration bank
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Shadow writes never reach the active copy before a commit, exact copy
+       of registers and table
+     - ``calib_bank: shadow_stays_out_of_active_until_commit``
+   * - Commit only at a safe point, copy of 257 cycles, version step
+     - ``calib_bank: commit_waits_for_a_safe_point``
+   * - Shadow writes and table reads during a copy wait, a write taken as the
+       copy starts is part of it
+     - ``calib_bank: writes_during_a_copy_land_after_it``
+   * - One opcode read a cycle for issue
+     - ``calib_bank: opcode_reads_every_cycle``
+   * - Commit at a shot boundary of a running program
+     - ``quantum_issue: commit_at_shot``
+   * - No pulse or window mixes versions over 2,000 random commits
+     - No test yet
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_calib_commit_not_drained``
+     - COMMIT pending while the timeline is not drained (at top level, while
+       a window runs)
+   * - ``cp_calib_commit_at_shot``
+     - A copy started at a shot boundary of a running core
+   * - ``cp_calib_commit_during_copy``
+     - COMMIT written while a copy runs
+   * - ``cp_calib_write_held``
+     - A shadow write held back by a running copy
+   * - ``cp_calib_write_at_copy_start``
+     - A shadow write accepted in the cycle the copy starts
+
+Classical pipeline
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Every ALU function and immediate form
+     - ``classical: alu_and_immediates``
+   * - Forwarding from EX, MEM and WB, the load-use stall
+     - ``classical: forwarding``, ``loads_and_branches_in_load_shadow``
+   * - Branches, JAL and JALR
+     - ``classical: branches_and_jumps``
+   * - Loop counters, counts of zero and one
+     - ``classical: loops``
+   * - Quantum instructions to the issue FIFO in order, FIFO full
+     - ``classical: quantum_stream``
+   * - FMR waits for issue and for the result
+     - ``classical: result_fetch``, ``cp_issue: measure_and_fetch``
+   * - Illegal instruction and scratchpad faults halt with PC and cause
+     - ``classical: halts_and_errors``
+   * - Cycle counts of the pipeline timing rules
+     - ``classical: timing``
+   * - STOP and a later RUN
+     - ``classical: stop_and_run_again``
+   * - Core reset and ``rst_n`` mid-run, RUN in the first cycle after
+     - ``classical: core_reset_under_traffic``, ``block_reset_under_traffic``
+   * - Random programs with backpressure and result delays
+     - ``classical: random_programs``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_classical_load_use``
+     - A load followed at once by a use of its result
+   * - ``cp_classical_branch_taken``
+     - A taken branch flushing two instructions
+   * - ``cp_classical_fifo_full``
+     - The pipeline stalled by a full issue FIFO
+   * - ``cp_classical_fmr_issue_wait``
+     - FMR waiting for issue to expand earlier operations
+   * - ``cp_classical_fmr_result_wait``
+     - FMR waiting for a measurement result
+   * - ``cp_classical_loop_zero``
+     - LOOP on a counter set to zero
+   * - ``cp_classical_illegal``
+     - A halt on an illegal instruction
+   * - ``cp_classical_spad_fault``
+     - A halt on a scratchpad address fault
+   * - ``cp_classical_stop``
+     - STOP while running
+
+Quantum issue
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Bundles of one to four operations, immediate and register masks
+     - ``quantum_issue: masks_and_bundles``
+   * - Named and own-qubit conditions, split by sequence number
+     - ``quantum_issue: conditions_and_own_qubit_splits``
+   * - Operations sharing a qubit dropped and reported
+     - ``quantum_issue: duplicate_qubits``
+   * - Full queues stall issue with no step lost
+     - ``quantum_issue: full_queues``
+   * - Shot markers, credit reserve, one credit per window, RECORD_DROP
+     - ``quantum_issue: shots_and_credits``
+   * - Issue held while a copy runs
+     - ``quantum_issue: copy_while_idle``, ``commit_at_shot``
+   * - Window length floor of 32 samples
+     - ``quantum_issue: window_length_floor``
+   * - One layer every six cycles, from fetch
+     - ``quantum_issue: layer_rate``, ``cp_issue: layer_rate_from_fetch``
+   * - Core reset and ``rst_n`` in traffic
+     - ``quantum_issue: core_reset_under_traffic``,
+       ``block_reset_under_traffic``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_issue_four_ops``
+     - A bundle of four operations
+   * - ``cp_issue_dup_qubit``
+     - An operation dropped for a shared qubit
+   * - ``cp_issue_own_split``
+     - An own-qubit conditional written as two or more events
+   * - ``cp_issue_queue_full``
+     - A step held by a full queue
+   * - ``cp_issue_reserve_stall``
+     - A shot boundary held by the credit reserve
+   * - ``cp_issue_record_drop``
+     - A window written with no credit
+   * - ``cp_issue_copy_hold``
+     - An entry waiting in the FIFO while a copy runs
+
+Timeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Release, arm stages and lane inputs cycle for cycle on random streams
+     - ``timeline: test_random_streams``
+   * - Four operations on one XY line at one sample, no late event
+     - ``timeline: test_same_time_groups``
+   * - Late by time at the C - 12 boundary and late by order
+     - ``timeline: test_late_and_out_of_order``
+   * - A full queue of 32 stalls the writer and loses nothing
+     - ``timeline: test_full_queue_backpressure``
+   * - A condition resolved exactly at its deadline (C - 10), one cycle late
+       muted as unresolved, conditional phase updates
+     - ``timeline: test_condition_deadline``
+   * - SYNC when idle, not drained or not armed, with events pending
+     - ``timeline: test_sync``, ``test_sync_with_events_pending``
+   * - Window gap, minimum window length, marker order
+     - ``timeline: test_windows_and_markers``,
+       ``test_marker_waits_for_earlier_windows``, ``test_markers_in_a_row``,
+       ``test_two_windows_on_one_tone``
+   * - Core reset and ``rst_n`` in traffic
+     - ``timeline: test_core_reset_in_traffic``, ``test_rst_n_in_traffic``
+   * - LATE_INFO holds the first late event
+     - ``timeline: test_late_info_clear``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_timeline_queue_full``
+     - A write to a full queue held back
+   * - ``cp_timeline_last_on_time``
+     - An event released in cycle C - 12 exactly
+   * - ``cp_timeline_late_order``
+     - An event late because of the event before it
+   * - ``cp_timeline_condition_at_deadline``
+     - A condition whose result arrives in cycle C - 10 exactly
+   * - ``cp_timeline_unresolved``
+     - A conditional event muted as unresolved
+   * - ``cp_timeline_four_same_time``
+     - Four events of one lane leaving the arm stage together
+   * - ``cp_timeline_replaced``
+     - Two passing pulses on one tone in one cycle
+   * - ``cp_timeline_sync_pending``
+     - SYNC arriving armed with events pending
+   * - ``cp_timeline_sync_done``
+     - SYNC loading the timebase
+   * - ``cp_timeline_window_gap``
+     - A window muted by the window gap
+   * - ``cp_timeline_marker_past``
+     - A shot marker released after its time, not late
+
+Tone synthesis
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Pulses, frame updates and flat tops, every sample bit-exact to the model
+     - ``tone_synth: random_pulses`` (four tones), ``tone_synth8`` (eight)
+   * - A phase update on the first sample of a pulse
+     - ``tone_synth: frame_on_first_sample``
+   * - Back-to-back trains at every start offset
+     - ``tone_synth: back_to_back_trains``
+   * - Cut pulses and pulses in consecutive cycles
+     - ``tone_synth: cut_pulses``, ``pulses_in_consecutive_cycles``
+   * - Within 2 LSB of the double-precision sum
+     - ``tone_synth: two_lsb_of_double``, ``tone_synth8: two_lsb_of_double``
+   * - SFDR of at least 84 dBc over 8,192 points
+     - ``tone_synth: sfdr_on_bin``, ``sfdr_between_bins``
+   * - A gated lane matches a free-running one bit for bit
+     - ``tone_synth: gated_clock``
+   * - Core reset and ``rst_n`` mid-pulse, an event right after
+     - ``tone_synth: resets_mid_traffic``, ``cut_cancelled_by_core_reset``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_tone_phase_first_sample``
+     - A phase update and a pulse start at one sample
+   * - ``cp_tone_cut``
+     - A pulse cutting a playing pulse
+   * - ``cp_tone_consecutive_drop``
+     - A pulse dropped for starting in the cycle after the previous start
+   * - ``cp_tone_flat_top``
+     - A pulse holding a flat top
+   * - ``cp_tone_saturation``
+     - A saturated output sample
+   * - ``cp_tone_start_after_gate``
+     - A pulse starting in the first enabled cycle after a gated stretch
+
+Flux
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Pulses and flat tops on every channel, bit-exact to the model, gated
+       and free-running
+     - ``flux: random_pulses``
+   * - Pulses at the minimum spacing cutting the one before
+     - ``flux: dense_short_pulses``
+   * - A pulse too close to the previous start dropped and reported
+     - ``flux: close_pulses_are_dropped``
+   * - An offset commit moves the held output
+     - ``flux: offset_commit_moves_held_output``
+   * - Envelope reads between pulses, core reset and ``rst_n`` mid-pulse
+     - ``flux: host_access_and_resets``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_flux_cut``
+     - A pulse cutting a playing pulse
+   * - ``cp_flux_close_drop``
+     - A pulse dropped for starting within four cycles of the previous one
+   * - ``cp_flux_offset_idle``
+     - An offset change on an idle channel
+   * - ``cp_flux_saturation``
+     - A saturated output sample
+
+Readout
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Windows at every alignment and length, results bit-exact
+     - ``readout: random_windows``
+   * - 32-sample and 4,096-sample windows
+     - ``readout: length_limits``
+   * - Full-scale accumulation without overflow
+     - ``readout: full_scale_accumulation``
+   * - Late and gap windows complete muted with their flag
+     - ``readout: muted_windows``
+   * - Shot markers leave after earlier results
+     - ``readout: markers_after_results``
+   * - Core reset mid-window
+     - ``readout: core_reset_mid_window``
+   * - Assignment error over 2,000 shots against the erfc prediction
+     - ``readout: assignment_error``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_readout_min_window``
+     - A 32-sample window
+   * - ``cp_readout_max_window``
+     - A 4,096-sample window
+   * - ``cp_readout_muted_window``
+     - A late or gap window completing muted
+   * - ``cp_readout_reset_in_window``
+     - A core reset while a window runs
+   * - ``cp_readout_eight_ends``
+     - Eight windows of one feedline ending in one cycle
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Result registers seen from the cycle after the report
+     - ``results: result_register_timing``
+   * - Records in report order, sixteen in one cycle
+     - ``results: record_order``, ``many_records_one_cycle``
+   * - An empty FIFO reads zero and pops nothing
+     - ``results: empty_read``
+   * - Credits taken by issue and returned by pops
+     - ``results: credits``
+   * - A shot closes when both feedlines pass its marker
+     - ``results: shots``
+   * - Core reset keeps records and recomputes credits, ``rst_n`` in traffic
+     - ``results: core_reset``, ``reset_in_traffic``
+   * - Random traffic
+     - ``results: random_traffic``
+   * - Excited counts, histogram and IQ sums against the model
+     - ``results_stats: counts_and_histogram``, ``snapshot_fields``
+   * - Snapshots while shots close, none lost or repeated
+     - ``results_stats: snapshot_while_running``, ``host_reads_under_traffic``
+   * - One histogram bin hit back to back
+     - ``results_stats: same_bin_back_to_back``
+   * - CLEAR, the lag limit, core reset and ``rst_n``
+     - ``results_stats: clear``, ``lag_limit``, ``core_reset_keeps_statistics``,
+       ``reset_clears``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_results_fifo_full``
+     - A record FIFO holding 32 records
+   * - ``cp_results_empty_pop``
+     - A RECORD_HI read of an empty FIFO
+   * - ``cp_results_sixteen_reports``
+     - Sixteen reports in one cycle
+   * - ``cp_results_no_credit``
+     - Free credits at zero
+   * - ``cp_results_shot_close``
+     - A shot closing
+   * - ``cp_results_snapshot_running``
+     - A snapshot taken while shots close
+   * - ``cp_results_same_bin``
+     - One histogram bin updated in consecutive cycles
+
+Power manager
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Every lane clock still when idle
+     - ``power: test_idle_gates_closed``
+   * - Wake at the event's cycle and hold while busy
+     - ``power: test_wake_lead``
+   * - An event closer than the wake lead still clocked
+     - ``power: test_event_closer_than_wake_lead``
+   * - Either reset, GATE_FORCE, a copy and ``test_mode`` open every gate
+     - ``power: test_reset_holds_gates_open``
+   * - A lane memory access opens its own lane only
+     - ``power: test_host_access_opens_gate``
+   * - Activity counters, kept through a core reset
+     - ``power: test_activity_counts``
+   * - Clock gate wrapper without glitches, RAM wrappers
+     - ``wrappers: clock_gate``, ``single_port_random``, ``single_port_hold``,
+       ``one_read_one_write_random``, also with the macro models
+       (``wrappers_macros``)
+   * - At most 3% of datapath flops clocked over 20 µs with empty queues
+     - No test yet
+   * - At most eight lane cycles per pulse beyond the pulse
+     - No test yet
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_power_event_inside_wake``
+     - An event presented with less warning than the wake lead
+   * - ``cp_power_reset_open``
+     - Every gate open for a reset
+   * - ``cp_power_host_open``
+     - A lane opened for a lane memory access
+   * - ``cp_power_force_open``
+     - Every gate open for GATE_FORCE or ``test_mode``
+
+Top level
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - The Bell-state program through the device model
+     - ``top: bell_state``
+   * - Active reset with uneven measurement counts on one line
+     - ``top: active_reset``
+   * - Conditional pulse 20 cycles and branch feedback 48 cycles after a
+       window
+     - No test yet
+   * - Random programs under host backpressure, reset under traffic
+     - No test yet
+   * - Phase after wake and random commits with no mixed version
+     - No test yet
+
+The top-level test compiles every checker, so the cover points above are
+also counted there.
