@@ -51,6 +51,70 @@ is never hit or not found. ``COVERAGE_POINTS=0`` turns that check into a
 report only, and ``COVERAGE_MIN=0`` does the same for the line and branch
 figure.
 
+Current figures
+~~~~~~~~~~~~~~~
+
+These figures come from the last ``make coverage`` run before this page was
+changed, over the 20 tests of the Makefile (139 test cases, every one
+passing under Verilator) with the three exclusions of the list applied. A
+file that two unit lists name (the sine and cosine block, the lane counters)
+counts in both units. On an 8-core machine the target took 6 minutes 48
+seconds, most of it in the C++ compile of the top-level build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - Host port
+     - 467 of 467
+     - 239 of 239
+   * - Calibration bank
+     - 98 of 98
+     - 59 of 59
+   * - Classical pipeline
+     - 324 of 324
+     - 148 of 148
+   * - Quantum issue
+     - 217 of 217
+     - 130 of 130
+   * - Timeline
+     - 438 of 438
+     - 139 of 139
+   * - Tone synthesis
+     - 380 of 380
+     - 110 of 110
+   * - Flux
+     - 224 of 224
+     - 66 of 66
+   * - Readout
+     - 369 of 369
+     - 133 of 134
+   * - Results
+     - 404 of 404
+     - 227 of 227
+   * - Power manager
+     - 47 of 47
+     - 19 of 19
+   * - Wrappers
+     - 21 of 21
+     - 16 of 16
+   * - Top level (error-info select)
+     - 15 of 21
+     - 5 of 9
+   * - Total
+     - 2,952 of 2,958 (99.8%)
+     - 1,269 of 1,274 (99.6%)
+
+Counted per instance, the same runs hit 98.3% of the line points and 80.8%
+of the branch points. The misses are ERR_INFO sources other than the timeline
+at the top level (DUP_QUBIT from issue, CUT from a tone line or a flux
+channel), which no top-level test raises, and the ``else`` arm of the muted
+window report in ``rqc_feedline.v`` (a muted window due in the cycle in which
+another window of its tone reports). None of the cover points above is written in a checker yet, so
+the target still fails on them.
+
 Host port
 ---------
 
@@ -135,8 +199,7 @@ Calibration bank
    * - Cover point
      - Case
    * - ``cp_calib_commit_not_drained``
-     - COMMIT pending while the timeline is not drained (at top level, while
-       a window runs)
+     - COMMIT pending while the timeline is not drained
    * - ``cp_calib_commit_at_shot``
      - A copy started at a shot boundary of a running core
    * - ``cp_calib_commit_during_copy``
@@ -278,6 +341,13 @@ Timeline
      - ``timeline: test_core_reset_in_traffic``, ``test_rst_n_in_traffic``
    * - LATE_INFO holds the first late event
      - ``timeline: test_late_info_clear``
+   * - Events of one tone and sample keep their own conditions, only passing
+       events merge and replace
+     - ``timeline_review: test_mixed_conditions_at_one_sample``
+   * - A shot marker written after its time is never late
+     - ``timeline_review: test_marker_in_the_past``
+   * - REPLACED reports the qubit and lane in ERR_INFO
+     - ``timeline_info: replaced_reports_qubit_and_lane``
 
 .. list-table::
    :header-rows: 1
@@ -530,13 +600,47 @@ Top level
      - ``top: bell_state``
    * - Active reset with uneven measurement counts on one line
      - ``top: active_reset``
-   * - Conditional pulse 20 cycles and branch feedback 48 cycles after a
-       window
+   * - RUN right after COMMIT, and a core reset and restart during the copy,
+       play the new version
+     - ``top_review: run_written_during_commit``, ``core_reset_during_commit``
+   * - A commit requested mid-window, with the core running and halted
+     - ``top_review: commit_mid_window``
+   * - A conditional pulse plays at W + 20 after its window and is
+       unresolved at W + 19
+     - ``top_review: condition_at_deadline``
+   * - Events of one tone and sample with different conditions
+     - ``top_review: mixed_conditions_one_sample``
+   * - Phase updates on the first sample of a pulse at every position
+     - ``top_review: phase_on_first_sample``
+   * - An event written closer than the wake lead is late and muted
+     - ``top_review: event_inside_wake_lead``
+   * - SYNC with events pending is ignored, a later edge when drained is
+       honoured
+     - ``top_review: sync_with_events_pending``
+   * - A shot marker in the past after a result fetch closes its shot
+     - ``top_review: marker_after_result_fetch``
+   * - Lane memories refused until drained, the old data plays
+     - ``top_review: lane_memory_refused_until_drained``
+   * - Credits after a core reset with records and windows pending
+     - ``top_review: core_reset_with_records_pending``
+   * - Branch feedback within 48 cycles of a window
      - No test yet
    * - Random programs under host backpressure, reset under traffic
      - No test yet
-   * - Phase after wake and random commits with no mixed version
+   * - Phase after wake and 2,000 random commits with no mixed version
      - No test yet
 
-The top-level test compiles every checker, so the cover points above are
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_top_commit_mid_window``
+     - COMMIT pending while a window runs
+   * - ``cp_top_run_during_copy``
+     - RUN written while a commit copy runs
+   * - ``cp_top_core_reset_during_copy``
+     - A core reset while a commit copy runs
+
+The top-level tests compile every checker, so the unit cover points are
 also counted there.
