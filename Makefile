@@ -64,6 +64,8 @@ help:
 	@echo "make coverage             every test under Verilator, line, branch and cover-point coverage"
 	@echo "make coverage-report      coverage report of the last coverage runs"
 	@echo "make mutants              run the mutant table against its tests"
+	@echo "make formal               run the formal proofs in formal/"
+	@echo "make mutants-prove        prove the survivors marked equivalent with eqy"
 	@echo "make elab                 elaborate ELAB_TOPS with chip rules"
 	@echo "make synth                synthesize and time the full-size design"
 	@echo "make pnr [UNIT=name]      lay out every unit, or one, and prove it equal"
@@ -291,7 +293,7 @@ $(BUILD)/pnr/%.done: FORCE
 	@cp -r $(call PNR_DIR,$*)/synth/stages $(call PNR_DIR,$*)/eqcheck/in/stages
 	@$(call eq_ref,$*,$(call pnr_list,$*),$($*_PNR_PARAMS),$(call PNR_DIR,$*)/eqcheck/in/ref.v) \
 	  > $(call PNR_DIR,$*)/eqcheck/ref.log 2>&1 || { cat $(call PNR_DIR,$*)/eqcheck/ref.log; exit 1; }
-	@$(call eq_job,$*,$(call PNR_DIR,$*)/eqcheck/in/ref.v) > $(call PNR_DIR,$*)/eqcheck/job.yaml
+	@$(call eq_job,$*,$(call PNR_DIR,$*)/eqcheck/in/ref.v,$($*_EQ_RESETS)) > $(call PNR_DIR,$*)/eqcheck/job.yaml
 	@start=$$(date +%s); \
 	  ( $(call eq_run,$(call PNR_DIR,$*)/eqcheck) ) > $(call PNR_DIR,$*)/eqcheck/eqcheck.out 2>&1; \
 	  echo $$? > $(call PNR_DIR,$*)/eqcheck/rc; \
