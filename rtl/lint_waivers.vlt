@@ -35,7 +35,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'new_gain_pr
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'product_*'[32,11:0]*"
 
 // Tone player: envelope offsets are taken modulo 2,048 samples
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'after'[13:12]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flat_top.vh" -match "*'after'[13:12]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'sample_offset'[11]*"
 
 // Read beats return the whole 64-bit word, so the byte offset is not used
@@ -64,7 +64,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_feedline.v" -match "*'timebase'[1:0]
 // and envelope offsets taken modulo 2,048 samples
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'gain_product'[15:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'product'[32,14:0]*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'after'[13:12]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'sample_offset'[11]*"
 
 // Timeline: conditions read only the bit and sequence number of a result

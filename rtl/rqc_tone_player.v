@@ -73,23 +73,7 @@ module rqc_tone_player #(
   wire [       15:0] new_gain = new_gain_product[31:16];
 
   // Envelope offset under the flat-top rule
-  function automatic [11:0] offset;
-    input [COUNT_W-1:0] n;
-    input [10:0] half;
-    input [12:0] hold_end;
-    input [11:0] flat;
-    reg [COUNT_W-1:0] after;
-    begin
-      after = n - {2'b00, flat};
-      if (n < {3'b000, half}) begin
-        offset = n[11:0];
-      end else if (n < {1'b0, hold_end}) begin
-        offset = {1'b0, half};
-      end else begin
-        offset = after[11:0];
-      end
-    end
-  endfunction
+  `include "rqc_flat_top.vh"
 
   // Sample plan of the event cycle
   reg     [       POSITIONS-1:0] old_live;
@@ -120,7 +104,7 @@ module rqc_tone_player #(
       new_n = k[COUNT_W-1:0] - {{(COUNT_W - 2) {1'b0}}, pulse_pos};
       if (accept && k[1:0] >= pulse_pos) begin
         new_live[k]   = new_n < {1'b0, new_total};
-        sample_offset = offset(new_n, new_half, new_hold_end, pulse_flat);
+        sample_offset = envelope_offset(new_n, new_half, new_hold_end, pulse_flat);
         sample_index  = pulse_start + sample_offset[10:0];
         if (new_live[k]) begin
           new_last_word = sample_index[10:2];
@@ -130,7 +114,7 @@ module rqc_tone_player #(
         end
       end else begin
         old_live[k]   = play_active_reg && (old_n < {1'b0, play_total_reg});
-        sample_offset = offset(old_n, play_half_reg, play_hold_end_reg, play_flat_reg);
+        sample_offset = envelope_offset(old_n, play_half_reg, play_hold_end_reg, play_flat_reg);
         sample_index  = play_start_reg + sample_offset[10:0];
         if (old_live[k]) begin
           old_last_word = sample_index[10:2];
