@@ -112,10 +112,12 @@ reason.
   than four cycles apart, are dropped and reported as CUT. Two envelope banks
   give two words a cycle, which covers back-to-back pulses of eight samples or
   more; the rule is in the specification under Tone synthesis and Flux.
-- Timing is not closed. Synthesis estimates before repair, at the ASAP7 slow
-  corner with 25% of the period for port delays, show negative slack in most
-  units (see `make synth`); no path has been fixed in the RTL yet, and
-  `make pnr` has not completed for every unit.
+- Timing is not closed. Synthesis of each unit at the ASAP7 slow corner, with
+  25% of the period for port delays, estimates negative slack before repair
+  in most units (worst about -0.41 ns, in flux, tone synthesis and readout);
+  no path has been fixed in the RTL yet. The full-size `make synth` and the
+  unit-by-unit `make pnr` (see `syn/README.rst`) have not been run to the end,
+  so no routed or sign-off figure is claimed.
 - The activity targets (3% of datapath flops clocked when idle, eight clocked
   cycles per pulse beyond the pulse) and the latency targets (20 cycles for a
   conditional pulse, 48 for branch feedback) are designed for but not measured
