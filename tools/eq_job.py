@@ -1,11 +1,7 @@
 #!/usr/bin/env python3
 """Print the eqcheck job that proves in/net.v equal to the reference in/ref.v.
 
-usage: eq_job.py TOP REFERENCE BUDGET RESETS LIBERTY..
-
-RESETS is "-" or inputs and their active levels (rst_n=0,core_rst_n=0). With
-resets the claim is weaker: the two designs agree once the resets have been
-held for RESET_CYCLES clocks, not from any power-up state.
+usage: eq_job.py TOP REFERENCE BUDGET LIBERTY..
 
 The clocks are clk and every bit of lane_clk that the reference declares.
 Units behind the power manager get their gated lane clocks on lane_clk ports,
@@ -15,8 +11,6 @@ on clocks and resets go unchecked for those units.
 
 import re
 import sys
-
-RESET_CYCLES = 4
 
 # Tone synthesis at four tones is over eqcheck's default size of 2^27, so we
 # raise the limit.
@@ -45,8 +39,8 @@ def quoted(items):
 
 
 def main():
-    top, reference, budget, resets = sys.argv[1:5]
-    libraries = sys.argv[5:]
+    top, reference, budget = sys.argv[1:4]
+    libraries = sys.argv[4:]
     clock_names = clocks(reference)
     lines = [
         "input_paths:",
@@ -66,10 +60,6 @@ def main():
     ]
     if len(clock_names) > 1:
         lines.append("control_rule: off")
-    if resets != "-":
-        pairs = [item.split("=") for item in resets.split(",")]
-        lines.append("reset: {" + ", ".join(f"{name}: {level}" for name, level in pairs) + "}")
-        lines.append(f"reset_cycles: {RESET_CYCLES}")
     print("\n".join(lines))
 
 

@@ -43,7 +43,13 @@ read_rtl {*}$rtl_options [lsort -unique $sources]
 if {[llength $env(SYNTH_KEEP)]} {
   set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
 }
+
+# Registers keep the polarity and state machines the codes of the RTL, so
+# the equivalence check can pair them. With new state codes the check of the
+# results unit ended without an answer.
 set_design_rules -same_polarity
+set_state_encoding keep
+
 set_thread_count $env(SYNTH_THREADS)
 read_sdc $env(SYNTH_SDC)
 

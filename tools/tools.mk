@@ -111,10 +111,10 @@ eq_ref = gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
 	$(addprefix -G ,$(3)) -I rtl $(addprefix -f ,$(2)) \
 	--findings $(4).findings -o $(4)
 
-# $(call eq_job,top,reference,resets) prints the job for in/ref.v, in/net.v
-# and in/stages
+# $(call eq_job,top,reference) prints the job for in/ref.v, in/net.v and
+# in/stages
 EQ_BUDGET ?= 3600
-eq_job = python3 tools/eq_job.py $(1) $(2) $(EQ_BUDGET) $(or $(3),-) $(SYNTH_LIBS)
+eq_job = python3 tools/eq_job.py $(1) $(2) $(EQ_BUDGET) $(SYNTH_LIBS)
 
 # $(call eq_run,dir)
 eq_run = cd $(1) && eqcheck --config job.yaml
