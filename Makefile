@@ -297,7 +297,7 @@ $(BUILD)/pnr/%.done: FORCE
 	@cp -r $(call PNR_DIR,$*)/synth/stages $(call PNR_DIR,$*)/eqcheck/in/stages
 	@$(call eq_ref,$*,$(call pnr_list,$*),$($*_PNR_PARAMS),$(call PNR_DIR,$*)/eqcheck/in/ref.v) \
 	  > $(call PNR_DIR,$*)/eqcheck/ref.log 2>&1 || { cat $(call PNR_DIR,$*)/eqcheck/ref.log; exit 1; }
-	@$(call eq_job,$*,$(call PNR_DIR,$*)/eqcheck/in/ref.v,$($*_EQ_RESETS)) > $(call PNR_DIR,$*)/eqcheck/job.yaml
+	@$(call eq_job,$*,$(call PNR_DIR,$*)/eqcheck/in/ref.v) > $(call PNR_DIR,$*)/eqcheck/job.yaml
 	@start=$$(date +%s); \
 	  ( $(call eq_run,$(call PNR_DIR,$*)/eqcheck) ) > $(call PNR_DIR,$*)/eqcheck/eqcheck.out 2>&1; \
 	  echo $$? > $(call PNR_DIR,$*)/eqcheck/rc; \
@@ -314,13 +314,14 @@ gate_top_MODULE := test_top
 gate_top_FILES = $(GATE_SIM_OPTIONS) $(GATE_NETLIST) $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS)
 gate_top_START := x
 gate_top_TIMEOUT := 14400
+GATE_TESTCASE ?= bell_state
 $(eval $(call test_rules,gate_top))
 
 .PHONY: gate-sim
 
 gate-sim:
 	@test -f $(GATE_NETLIST) || { echo "gate-sim: $(GATE_NETLIST) is missing, run make synth first"; exit 1; }
-	@$(MAKE) --no-print-directory test-gate_top TESTCASE=bell_state
+	@$(MAKE) --no-print-directory test-gate_top TESTCASE=$(GATE_TESTCASE)
 
 tool-versions:
 	@for command in $(TOOL_VERSION_COMMANDS); do \

@@ -112,12 +112,19 @@ reason.
   than four cycles apart, are dropped and reported as CUT. Two envelope banks
   give two words a cycle, which covers back-to-back pulses of eight samples or
   more; the rule is in the specification under Tone synthesis and Flux.
-- Timing is not closed. Synthesis of each unit at the ASAP7 slow corner, with
-  25% of the period for port delays, estimates negative slack before repair
-  in most units (worst about -0.41 ns, in flux, tone synthesis and readout);
-  no path has been fixed in the RTL yet. The full-size `make synth` and the
-  unit-by-unit `make pnr` (see `syn/README.rst`) have not been run to the end,
-  so no routed or sign-off figure is claimed.
+- Timing of the full design is not closed. `make synth` of `rqc_top` at full
+  size (about 3.0 million cells) misses the clock by 158 ps in the synthesis
+  tool's layout estimate; the worst path runs from the timeline's pulse fields
+  through the tone phase sum (`rqc_tone_player.v`, `rqc_tone_phase.v`) in one
+  stage, and no path has been fixed in the RTL yet. `make pnr` routes every
+  unit run (tone synthesis at four tones, flux at two channels) with no router
+  DRC violation, no negative setup or hold slack at both corners and a passing
+  equivalence proof, but the timeline and readout have no size parameter, so
+  only their largest blocks are laid out, and for flux and tone synthesis the
+  proof runs without its glitch rule (see `syn/README.rst`).
+- `make gate-sim` has not completed: the macro models flag an unknown chip
+  select at the first clock edge from X, before reset reaches the RAM
+  wrappers.
 - The activity targets (3% of datapath flops clocked when idle, eight clocked
   cycles per pulse beyond the pulse) and the latency targets (20 cycles for a
   conditional pulse, 48 for branch feedback) are designed for but not measured
