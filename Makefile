@@ -226,10 +226,7 @@ coverage: $(VENV)/.installed
 coverage-report: $(VENV)/.installed
 	@$(COVERAGE_SCRIPT) report \
 	  $(foreach test,$(COVERAGE_TESTS),$(COVERAGE_BUILD)/test/$(test)/verilator) \
-	  --merged $(COVERAGE_BUILD)/merged.dat --report $(COVERAGE_BUILD)/report.txt \
-	  --merge-command '$(COVERAGE_MERGE)' --annotate-command '$(COVERAGE_ANNOTATE)' \
-	  --annotate-dir $(COVERAGE_BUILD)/annotated \
-	  --min $(COVERAGE_MIN) --require-points $(COVERAGE_POINTS)
+	  --build $(COVERAGE_BUILD) --min $(COVERAGE_MIN) --require-points $(COVERAGE_POINTS)
 
 # Synthesis and layout
 # make synth builds the full-size design at the slow corner and reports it in

@@ -18,16 +18,14 @@ failing case is left out of the merge, so the numbers never count code that
 a failing test reached. The goal is the requirements' figure, 90% of the RTL's
 lines and 90% of its branches, both counted over ``rtl/*.v``.
 
-We count per source line. A line or branch is hit when any instance of its
-module, in any parameter set and any run, reached it. The report also gives
-the figure counted per instance, for reference. Lines are the statements of
-``always`` blocks and the lines of every ``?:``. A continuous assignment
-without a condition has no coverage point, because it is evaluated whenever
-its module is. Branches are both arms of every ``if`` (a missing ``else``
-included), every arm of an ``else if`` chain, every ``case`` item and both
-sides of every ``?:``. Code in a ``generate`` branch that no test elaborates
-has no coverage point, so it counts neither way, and the report lists every
-RTL file that has no point at all.
+We take the coverage tool's own points and count each once per source
+location. A point is hit when any instance of its module, in any parameter
+set and any run, reached it. Lines are the tool's statement-block points.
+Branches are all its other points: both arms of every ``if`` (a missing
+``else`` included), every arm of an ``else if`` chain, every ``case`` item and
+both sides of every ``?:``. A continuous assignment without a condition has
+no point, and code in a ``generate`` branch that no test elaborates has none
+either, so neither counts.
 
 An exclusion is a line range of one file in ``dv/coverage/exclusions.txt``
 with its reason. Coverage is turned off on those lines when the tests are
@@ -35,11 +33,11 @@ built, and the report prints every exclusion with its reason. We exclude only
 code that cannot or need not be reached by a test (a generated constant
 table, for example), never code that a test has merely not reached yet.
 
-The report (``build/coverage/report.txt``) gives lines and branches per file,
-per unit and in total, the least covered files with their missed lines and
-branches, and the state of every cover point below. The annotated sources in
+The report (``build/coverage/report.txt``) lists the runs merged, the
+exclusions, every point not hit by file and line, the count of every cover
+point below and the totals. The annotated sources in
 ``build/coverage/annotated`` mark every line with its count. ``make
-coverage-report`` prints the report again from the last runs.
+coverage-report`` gives the report again from the last runs.
 
 Cover points
 ~~~~~~~~~~~~
