@@ -60,8 +60,6 @@ elab_run = gatesyn lint --top $(1) --rules chip --no-latches \
 # written from the exclusions list, that turns coverage off on the excluded
 # lines.
 COVERAGE_MAKE_FLAGS := VERILATOR_MAKE_FLAGS='OPT_FAST=-O1 OPT_SLOW=-O0'
-COVERAGE_MERGE := verilator_coverage --write
-COVERAGE_ANNOTATE := verilator_coverage --annotate-min 1 --annotate
 
 # Versions
 TOOL_VERSION_COMMANDS := "poppy --version" "gatesyn --version" \
