@@ -64,7 +64,8 @@ COVERAGE_MAKE_FLAGS := VERILATOR_MAKE_FLAGS='OPT_FAST=-O1 OPT_SLOW=-O0'
 # Versions
 TOOL_VERSION_COMMANDS := "poppy --version" "gatesyn --version" \
 	"laypnr -version" "eqcheck --version" \
-	"verilator --version" "slang --version"
+	"verilator --version" "slang --version" "verilator_coverage --version" \
+	"yosys -V" "sby --version"
 
 # Synthesis
 # gatesyn takes its time unit from the first library, so the cell libraries in
