@@ -36,11 +36,14 @@ from there. SYNC can load it (see SYNC below).
 Reset domains
 ~~~~~~~~~~~~~
 
-``rst_n`` is synchronous and active low and resets the whole block. While it is
-low, ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``s_axi_bvalid``
-and ``s_axi_rvalid`` are low, every DAC bus is zero and ``irq`` is low. In the
-first cycle after ``rst_n`` returns high the port may accept an address on both
-channels. Memories keep their contents through ``rst_n`` but are undefined
+``rst_n`` is synchronous and active low and resets the whole block. At every
+clock edge that samples it low, ``s_axi_awready``, ``s_axi_wready``,
+``s_axi_arready``, ``s_axi_bvalid`` and ``s_axi_rvalid`` are low, so no
+transfer takes place at such an edge. Because every output comes from a
+register, every DAC bus is zero and ``irq`` is low from the cycle after the
+first edge that samples ``rst_n`` low up to and including the cycle that ends
+with the first edge that samples it high. In the first cycle after ``rst_n``
+returns high the port may accept an address on both channels. Memories keep their contents through ``rst_n`` but are undefined
 after power-up.
 
 The core reset is ``CTRL.CORE_RESET``. While it is set, it holds the classical
@@ -52,7 +55,10 @@ all control and status registers, the program, scratchpad, envelope and weight
 memories, the calibration bank (shadow, active, version and a commit copy in
 progress), the record FIFO, the statistics, the timebase and the phase
 accumulators. During a core reset the DAC buses of tone lanes are zero and
-each flux bus shows its active offset. The AXI port stays up, and every
+each flux bus shows its active offset, from the fourth cycle after the cycle
+whose closing edge accepts the W beat that sets ``CORE_RESET`` until the core
+reset ends. In the three cycles before, each bus shows either what the
+program would have played or that reset value. The AXI port stays up, and every
 register reads its defined value (reset values for the held units). The core
 state reads STOPPED from the first cycle after ``CORE_RESET`` is written to one.
 
@@ -329,7 +335,8 @@ bits read zero.
      - RO
      - 0
      - [3:0] qubit and [12:8] lane of the last DUP_QUBIT, CUT, REPLACED,
-       UNRESOLVED or WINDOW_GAP event
+       UNRESOLVED or WINDOW_GAP event (lane 0 for DUP_QUBIT, which no lane
+       raises)
    * - 0x100 + 8n
      - LANE_CNT[n]
      - RO
@@ -340,8 +347,9 @@ bits read zero.
      - ACTIVITY[n]
      - RO
      - 0
-     - Lane ``n``: [31:0] cycles with the lane clock enabled, [63:32] pulses
-       and windows started. Kept through core reset.
+     - Lane ``n``: [31:0] cycles with the lane clock enabled, [63:32] cycles
+       in which the lane starts at least one pulse or window. Kept through
+       core reset.
 
 Writing CTRL with RUN set while the core is STOPPED or HALTED starts it (see
 Core states). STOP while RUNNING stops it. RUN and STOP in one write, or RUN
@@ -889,7 +897,12 @@ its end, with ``I = Q = 0``, bit 0 and its flag set.
 
 Weights are kept in one single-port bank per tone. Windows on a tone must
 start at least 16 samples after the previous window on that tone ends, or the
-later one is muted and ERR.WINDOW_GAP is set.
+later one is muted and ERR.WINDOW_GAP is set. Two windows on one tone that
+are due in the same cycle reach the lane one after the other, in queue order,
+so the later one starts a cycle late, is muted by the gap rule and completes
+one cycle after the earlier one if both have the same length. Results and
+records therefore stay in window order and each window steps the sequence
+number once.
 
 Results, records and credits
 ----------------------------
