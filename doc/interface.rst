@@ -457,7 +457,9 @@ either reset.
 The block is drained when the core is STOPPED or HALTED, the issue FIFO is
 empty, issue is idle, every queue and arm stage is empty, no pulse or window
 is active, every lane pipeline is empty and no result is on its way to the
-result registers.
+result registers. While ``CORE_RESET`` is set the core is STOPPED and all of
+these are held empty, so DRAINED reads 1 and envelope and weight accesses are
+taken.
 
 Instruction set
 ---------------
@@ -1104,7 +1106,10 @@ Shots and commits
 -----------------
 
 QSHOT writes a shot marker into both acquisition queues at the cursor. A
-shot closes when both feedlines' markers have passed every earlier window.
+shot closes when both feedlines' markers have passed every window queued
+before them. A marker never passes an event queued before it on its
+acquisition queue, whatever their times, so such a window belongs to the shot
+that the marker closes, and two markers at one time close two shots.
 Then issue moves the cursor to at least ``TIMEBASE + 192``, taking the
 timebase of the cycle in which issue leaves the boundary. Before it does,
 issue stalls while fewer credits are free than RECORD_CFG asks, and while a
