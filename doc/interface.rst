@@ -776,8 +776,12 @@ cycles ahead and the arm stage has room. The head is released even if its time
 is already past. An event is late when it is released after cycle ``C - 12``,
 or when its time is earlier than the time of the event released before it on
 the same queue. A late pulse or phase update is muted and never emitted; a
-late window runs muted and still produces a result flagged late. Shot markers
-are never late. Each late event increments the lane's late count and sets
+late window runs muted and still produces a result flagged late. A late
+window released before cycle ``C - 10`` starts at its own time. One released
+in cycle ``R`` at or after ``C - 10`` leaves the arm stage in cycle ``R + 1``
+and starts at its own lane position in cycle ``R + 11`` instead of ``C``.
+Either way it runs for its length, and its result and record carry the time
+at which it started. Shot markers are never late. Each late event increments the lane's late count and sets
 ERR.LATE; the first captures LATE_INFO. Whether an event is late depends only
 on the queue contents and the timebase, never on the power state.
 
