@@ -229,7 +229,8 @@ complex weights, weight ``m`` of readout tone ``q`` at
 
 Program writes are refused (SLVERR, no write, ``ERR.BUSY_WRITE``) while the
 core is RUNNING. Program reads while RUNNING are refused the same way (SLVERR,
-``ERR.BUSY_WRITE``), because the fetch owns the RAM. Envelope and weight
+``ERR.BUSY_WRITE``), because the fetch owns the RAM. A program access in the
+first cycle after the core halts is refused as well. Envelope and weight
 accesses, read or write, are refused the same way unless the block is drained
 (``STATUS.DRAINED``), because a lane may still read them.
 
@@ -586,7 +587,9 @@ An operation word inside a bundle is not decoded by its major opcode:
 
 The pipeline has five stages, IF, ID, EX, MEM and WB, and issues one
 instruction a cycle without hazards. Results are forwarded from EX, MEM and
-WB. A load followed at once by a use of its result costs one stall cycle.
+WB, except a load's data, which is written back first. A load followed at
+once by a use of its result costs two stall cycles, and a use with one
+instruction between them costs one.
 Branches, jumps and LOOP resolve in EX, and a taken one costs two cycles. A
 bundle header followed by ``n`` operation words takes ``n+1`` cycles. Quantum
 instructions, including HALT, are handed to issue in program order through a

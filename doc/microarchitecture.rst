@@ -140,8 +140,11 @@ COMMIT was written during the copy, and ``sync_arm`` falls in the cycle after
 to ERR.LATE. ``commit_done_pulse`` and ``sync_done_pulse`` also set
 ERR.COMMIT_DONE and ERR.SYNC_DONE, and any ``sat_set`` bit sets ERR.SAT.
 
-Each AXI channel passes a small flop FIFO, and the ready and valid outputs are
-gated by ``rst_n``, so nothing is accepted or offered in any reset cycle and an
+The AXI engines check program accesses against a registered running flag,
+which is set in the cycle the core starts and drops with a STOP, but one
+cycle after a halt, because a halt is only seen from ``core_state``. Each AXI
+channel passes a small flop FIFO, and the ready and valid outputs are gated
+by ``rst_n``, so nothing is accepted or offered in any reset cycle and an
 address is accepted in the first cycle after it. The write engine runs one beat
 a cycle into the CSRs and the lane memory bus, and one 32-bit word a cycle
 into the program RAM and scratchpad; a word with a partial strobe takes a
@@ -240,7 +243,7 @@ registered, so a taken one costs two cycles), loop counters are written there,
 and illegal words and bad scratchpad addresses halt there, so nothing after
 the halting instruction has any effect. MEM sends the scratchpad request, and
 a load's data is taken from ``spad_rdata`` in WB. A load followed at once by
-a use of its result holds ID for one cycle. The link value of JAL and JALR is
+a use of its result holds ID for two cycles. The link value of JAL and JALR is
 ``(PC + 1) mod 16384``.
 
 Quantum instructions leave EX into the ``m_qi_*`` output register, and EX

@@ -232,12 +232,15 @@ module rqc_classical #(
   // ---------------------------------------------------------------- EX
 
   // Operand forwarding from MEM, then WB
+  // Load data in WB is never forwarded, because it arrives late from the RAM
+  // and would reach the ALU, the branch compare and the address check. The
+  // interlock keeps a load two instructions ahead of its use instead.
   wire mem_fwd_a = mem_valid_reg && mem_we_reg && (mem_rd_reg == ex_rs1_reg);
   wire mem_fwd_b = mem_valid_reg && mem_we_reg && (mem_rd_reg == ex_rs2_reg);
-  wire wb_fwd_a = wb_writes && (wb_rd_reg == ex_rs1_reg);
-  wire wb_fwd_b = wb_writes && (wb_rd_reg == ex_rs2_reg);
-  wire [31:0] op_a = mem_fwd_a ? mem_result_reg : wb_fwd_a ? wb_value : ex_a_reg;
-  wire [31:0] op_b = mem_fwd_b ? mem_result_reg : wb_fwd_b ? wb_value : ex_b_reg;
+  wire wb_fwd_a = wb_writes && !wb_load_reg && (wb_rd_reg == ex_rs1_reg);
+  wire wb_fwd_b = wb_writes && !wb_load_reg && (wb_rd_reg == ex_rs2_reg);
+  wire [31:0] op_a = mem_fwd_a ? mem_result_reg : wb_fwd_a ? wb_result_reg : ex_a_reg;
+  wire [31:0] op_b = mem_fwd_b ? mem_result_reg : wb_fwd_b ? wb_result_reg : ex_b_reg;
 
   wire [31:0] alu_result;
 
@@ -329,8 +332,13 @@ module rqc_classical #(
 
   // ---------------------------------------------------------------- Hazards
 
-  wire load_use = id_valid_reg && ex_valid_reg && ex_load_reg && (ex_rd_reg != 5'd0) &&
-      ((dec_uses_rs1 && dec_rs1 == ex_rd_reg) || (dec_uses_rs2 && dec_rs2 == ex_rd_reg));
+  // Load interlock, two cycles for a use right after the load and one for a
+  // use one instruction later
+  wire load_in_ex = ex_valid_reg && ex_load_reg && (ex_rd_reg != 5'd0);
+  wire load_in_mem = mem_valid_reg && mem_we_reg && mem_load_reg;
+  wire use_of_ex = (dec_uses_rs1 && dec_rs1 == ex_rd_reg) || (dec_uses_rs2 && dec_rs2 == ex_rd_reg);
+  wire use_of_mem = (dec_uses_rs1 && dec_rs1 == mem_rd_reg) || (dec_uses_rs2 && dec_rs2 == mem_rd_reg);
+  wire load_use = id_valid_reg && ((load_in_ex && use_of_ex) || (load_in_mem && use_of_mem));
   wire id_hold = ex_hold || load_use;
   wire kill_front = ex_redirect || ex_halt || stop_now;
   wire fetch_go = running && !id_hold;

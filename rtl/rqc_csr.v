@@ -75,6 +75,7 @@ module rqc_csr (
   reg  [                 3:0] err_qubit_reg;
   reg  [                 4:0] err_lane_reg;
   reg                         drained_reg;
+  reg                         core_running_reg;
   reg                         irq_reg;
 
   // Write decode
@@ -121,9 +122,15 @@ module rqc_csr (
       commit_again_reg   <= 1'b0;
       sync_arm_reg       <= 1'b0;
       gate_force_reg     <= 1'b0;
+      core_running_reg   <= 1'b0;
     end else begin
-      run_pulse_reg  <= run_req && !stop_req && !core_reset_next && !running;
+      run_pulse_reg <= run_req && !stop_req && !core_reset_next && !running;
       stop_pulse_reg <= stop_req && !run_req && running;
+
+      // Registered for the AXI engines' access check. It follows a RUN or STOP
+      // pulse in step with the core but drops one cycle after a halt.
+      core_running_reg <= !core_reset_next && (run_pulse_reg || (running && !stop_pulse_reg));
+
       core_reset_reg <= core_reset_next;
       core_rst_n_reg <= !core_reset_next;
       if (ctrl_byte1) begin
@@ -258,7 +265,7 @@ module rqc_csr (
     endcase
   end
 
-  assign core_running   = running;
+  assign core_running   = core_running_reg;
   assign run_pulse      = run_pulse_reg;
   assign stop_pulse     = stop_pulse_reg;
   assign start_pc       = start_pc_reg;

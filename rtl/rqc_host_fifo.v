@@ -1,7 +1,8 @@
-// Small flop FIFO with registered ready, valid and head data
+// Small flop FIFO with registered ready and valid
 //
-// Entries shift toward the head, so the head is always a register and the
-// ports see no read mux. The FIFO is meant for two to four entries on the AXI
+// Entries stay where they were written and a read pointer picks the head, so
+// a late push or pop only reaches the pointers and the write enables, never
+// every stored bit. The FIFO is meant for two to five entries on the AXI
 // channels; s_ready is high whenever the FIFO will have room next cycle.
 module rqc_host_fifo #(
     parameter WIDTH = 64,
@@ -18,10 +19,15 @@ module rqc_host_fifo #(
 );
 
   localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam POINTER_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [POINTER_W-1:0] LAST = LAST_INDEX[POINTER_W-1:0];
 
   reg [WIDTH-1:0] entry_reg[0:DEPTH-1];
   reg [COUNT_W-1:0] count_reg;
   reg [COUNT_W-1:0] count_next;
+  reg [POINTER_W-1:0] write_ptr_reg;
+  reg [POINTER_W-1:0] read_ptr_reg;
   reg s_ready_reg;
   reg m_valid_reg;
 
@@ -40,13 +46,21 @@ module rqc_host_fifo #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg   <= {COUNT_W{1'b0}};
-      s_ready_reg <= 1'b1;
-      m_valid_reg <= 1'b0;
+      count_reg     <= {COUNT_W{1'b0}};
+      write_ptr_reg <= {POINTER_W{1'b0}};
+      read_ptr_reg  <= {POINTER_W{1'b0}};
+      s_ready_reg   <= 1'b1;
+      m_valid_reg   <= 1'b0;
     end else begin
       count_reg   <= count_next;
       s_ready_reg <= (count_next != DEPTH[COUNT_W-1:0]);
       m_valid_reg <= (count_next != {COUNT_W{1'b0}});
+      if (push) begin
+        write_ptr_reg <= (write_ptr_reg == LAST) ? {POINTER_W{1'b0}} : write_ptr_reg + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_reg <= (read_ptr_reg == LAST) ? {POINTER_W{1'b0}} : read_ptr_reg + 1'b1;
+      end
     end
   end
 
@@ -54,23 +68,11 @@ module rqc_host_fifo #(
   genvar g;
   generate
     for (g = 0; g < DEPTH; g = g + 1) begin : g_entry
-      localparam [COUNT_W-1:0] SLOT = g;
-      localparam [COUNT_W-1:0] SLOT_AFTER = g + 1;
-      wire fill_here = push && (pop ? (count_reg == SLOT_AFTER) : (count_reg == SLOT));
+      localparam [POINTER_W-1:0] SLOT = g;
 
-      if (g < DEPTH - 1) begin : g_shift
-        always @(posedge clk) begin
-          if (fill_here) begin
-            entry_reg[g] <= s_data;
-          end else if (pop) begin
-            entry_reg[g] <= entry_reg[g+1];
-          end
-        end
-      end else begin : g_tail
-        always @(posedge clk) begin
-          if (fill_here) begin
-            entry_reg[g] <= s_data;
-          end
+      always @(posedge clk) begin
+        if (push && write_ptr_reg == SLOT) begin
+          entry_reg[g] <= s_data;
         end
       end
     end
@@ -78,6 +80,6 @@ module rqc_host_fifo #(
 
   assign s_ready = s_ready_reg;
   assign m_valid = m_valid_reg;
-  assign m_data  = entry_reg[0];
+  assign m_data  = entry_reg[read_ptr_reg];
 
 endmodule

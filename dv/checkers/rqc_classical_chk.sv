@@ -23,6 +23,10 @@ module rqc_classical_chk (
     input wire        mem_load_reg,
     input wire        mem_we_reg,
     input wire [ 4:0] mem_rd_reg,
+    input wire        wb_valid_reg,
+    input wire        wb_load_reg,
+    input wire        wb_we_reg,
+    input wire [ 4:0] wb_rd_reg,
     input wire [ 4:0] ex_rs1_index,
     input wire [ 4:0] ex_rs2_index,
     input wire [ 2:0] bundle_left_reg,
@@ -73,6 +77,11 @@ module rqc_classical_chk (
       (mem_rd_reg != ex_rs1_index) && (mem_rd_reg != ex_rs2_index))
   else $error("load result used in the cycle after the load");
 
+  assert property (@(posedge clk) disable iff (in_reset)
+      ex_valid_reg && wb_valid_reg && wb_load_reg && wb_we_reg |->
+      (wb_rd_reg != ex_rs1_index) && (wb_rd_reg != ex_rs2_index))
+  else $error("load result used two cycles after the load");
+
   assert property (@(posedge clk) disable iff (in_reset) bundle_left_reg <= 3'd4)
   else $error("bundle word count out of range");
 
@@ -107,6 +116,10 @@ bind rqc_classical rqc_classical_chk u_classical_chk (
     .mem_load_reg   (mem_load_reg),
     .mem_we_reg     (mem_we_reg),
     .mem_rd_reg     (mem_rd_reg),
+    .wb_valid_reg   (wb_valid_reg),
+    .wb_load_reg    (wb_load_reg),
+    .wb_we_reg      (wb_we_reg),
+    .wb_rd_reg      (wb_rd_reg),
     .ex_rs1_index   (ex_rs1_reg),
     .ex_rs2_index   (ex_rs2_reg),
     .bundle_left_reg(bundle_left_reg),

@@ -3,7 +3,7 @@
 Architectural results (registers, loop counters, scratchpad, the issue-FIFO
 entry stream, halt PC and cause) come from the model in rqc_model.isa. Cycle
 counts are checked as differences between two programs, against the timing
-rules of the specification (one instruction a cycle, one stall for a load
+rules of the specification (one instruction a cycle, two stalls for a load
 followed by its use, two cycles for a taken branch, n+1 cycles for a bundle).
 """
 
@@ -327,10 +327,16 @@ async def timing(dut):
     checks = [
         ("one more instruction", ["ADDI r1, r1, 1"] * 9, 0),
         ("independent load", ["SW r1, 0(r0)", "LW r2, 0(r0)", "ADD r3, r4, r4"] + ["ADDI r1, r1, 1"] * 5, 0),
-        ("load then use", ["SW r1, 0(r0)", "LW r2, 0(r0)", "ADD r3, r2, r4"] + ["ADDI r1, r1, 1"] * 5, 1),
-        ("load then store of it", ["SW r1, 0(r0)", "LW r2, 0(r0)", "SW r2, 4(r0)"] + ["ADDI r1, r1, 1"] * 5, 1),
+        ("load then use", ["SW r1, 0(r0)", "LW r2, 0(r0)", "ADD r3, r2, r4"] + ["ADDI r1, r1, 1"] * 5, 2),
+        ("load then store of it", ["SW r1, 0(r0)", "LW r2, 0(r0)", "SW r2, 4(r0)"] + ["ADDI r1, r1, 1"] * 5, 2),
         ("load, one gap, use", ["SW r1, 0(r0)", "LW r2, 0(r0)", "ADDI r5, r5, 1", "ADD r3, r2, r4"]
-         + ["ADDI r1, r1, 1"] * 4, 0),
+         + ["ADDI r1, r1, 1"] * 4, 1),
+        ("load, two gaps, use", ["SW r1, 0(r0)", "LW r2, 0(r0)", "ADDI r5, r5, 1", "ADDI r6, r6, 1",
+                                 "ADD r3, r2, r4"] + ["ADDI r1, r1, 1"] * 3, 0),
+        ("load then branch on it", ["SW r1, 0(r0)", "LW r2, 0(r0)", "BEQ r2, r2, 1"]
+         + ["ADDI r1, r1, 1"] * 5, 4),
+        ("load then load through it", ["SW r0, 0(r0)", "LW r2, 0(r0)", "LW r3, 4(r2)"]
+         + ["ADDI r1, r1, 1"] * 5, 2),
         ("branch not taken", ["BNE r0, r0, 1"] + ["ADDI r1, r1, 1"] * 7, 0),
         ("branch taken", ["BEQ r0, r0, 1"] + ["ADDI r1, r1, 1"] * 7, 2),
         ("jump", ["JAL r0, 1"] + ["ADDI r1, r1, 1"] * 7, 2),
