@@ -338,6 +338,12 @@ bits read zero.
      - [3:0] qubit and [12:8] lane of the last DUP_QUBIT, CUT, REPLACED,
        UNRESOLVED or WINDOW_GAP event (lane 0 for DUP_QUBIT, which no lane
        raises)
+   * - 0x078
+     - REBASE
+     - RO
+     - 0
+     - [47:0] cursor set by the last RUN or shot boundary, [63:48] shot
+       boundaries left since that RUN (modulo 2^16). Kept through core reset.
    * - 0x100 + 8n
      - LANE_CNT[n]
      - RO
@@ -1117,9 +1123,15 @@ shot closes when both feedlines' markers have passed every window queued
 before them. A marker never passes an event queued before it on its
 acquisition queue, whatever their times, so such a window belongs to the shot
 that the marker closes, and two markers at one time close two shots.
-Then issue moves the cursor to at least ``TIMEBASE + 192``, taking the
-timebase of the cycle in which issue leaves the boundary. Before it does,
-issue stalls while fewer credits are free than RECORD_CFG asks, and while a
+Then issue sets the cursor to the larger of the cursor and
+``TIMEBASE + 192``, taking the timebase of the cycle in which issue leaves the
+boundary. In that cycle REBASE takes the new cursor and its count steps by
+one, also when the cursor does not move. RUN sets REBASE to CURSOR_START with
+a count of zero in the cycle the run takes effect, and a RUN wins over a
+boundary left in the same cycle. A host that polls REBASE while the program
+runs can tell from the count which boundary each value belongs to. A read in
+the cycle of an update returns either value. Before issue leaves a boundary,
+it stalls while fewer credits are free than RECORD_CFG asks, and while a
 commit is pending it stalls until the block's timeline is drained, the commit
 copy runs and the version steps.
 

@@ -111,7 +111,7 @@ the master of the register bus and the lane memory bus.
        ``issue_idle``, ``timeline_empty``, ``lane_busy[23:0]``,
        ``results_busy``, ``copy_busy``, ``commit_done_pulse``,
        ``sync_done_pulse``, ``timebase[47:0]``, ``cursor_start[47:0]``,
-       ``version[15:0]``, ``late_info[52:0]``
+       ``rebase[63:0]``, ``version[15:0]``, ``late_info[52:0]``
    * - Events in
      - ``err_set[15:0]`` (OR of the units' event pulses, one bit per ERR
        bit), ``err_info_pulse`` with ``err_info[12:0]`` (``[3:0]`` qubit,
@@ -283,8 +283,8 @@ and the issued-measurement counts, and expands one operation step a cycle.
      - in ``run_pulse``, ``timebase[47:0]``, ``copy_busy``,
        ``commit_pending``, ``credits_free[5:0]``, ``record_reserve[5:0]``;
        out ``issue_idle``, ``issue_at_shot``, ``issued_count[16*8-1:0]``,
-       ``cursor_start[47:0]``, ``credit_take[1:0]`` (one bit per feedline
-       window written this cycle)
+       ``cursor_start[47:0]``, ``rebase[63:0]`` (the REBASE register),
+       ``credit_take[1:0]`` (one bit per feedline window written this cycle)
    * - Events
      - ``err_set[15:0]`` (bits DUP_QUBIT and RECORD_DROP),
        ``err_info_pulse`` with ``err_info[12:0]`` (DUP_QUBIT only: the lowest
@@ -322,9 +322,13 @@ next cycle's ``credits_free``.
 At QSHOT the markers go out like a step, dispatch stops until they are
 written, and issue then raises ``issue_at_shot`` until ``credits_free`` is
 at least ``record_reserve``, ``commit_pending`` is low and ``copy_busy`` is
-low. In the cycle it leaves, the cursor becomes at least the timebase plus
-192 (four times the rebase lead). ``issue_at_shot`` is the state register itself, so a commit that sees it
-high can rely on issue still being there. Nothing is looked up or written
+low. In the cycle it leaves, the cursor becomes the larger of itself and the
+timebase plus 192 (four times the rebase lead). The compare uses a copy of
+the timebase registered one cycle earlier plus 196, which is the same value.
+The REBASE register sits in issue, next to the cursor, so it changes on the
+same edge, but it is reset by ``rst_n`` alone. ``issue_at_shot`` is the
+state register itself, so a commit that sees it high can rely on issue still
+being there. Nothing is looked up or written
 while ``copy_busy`` is high. The copy must start only while ``issue_at_shot``
 or ``issue_idle`` is high, or an operation already looked up would play
 under the new version.

@@ -45,6 +45,7 @@ module rqc_csr (
     input  wire                        sync_done_pulse,
     input  wire [     `RQC_TIME_W-1:0] timebase,
     input  wire [     `RQC_TIME_W-1:0] cursor_start,
+    input  wire [                63:0] rebase,
     input  wire [  `RQC_VERSION_W-1:0] version,
     input  wire [                52:0] late_info,
     // Events in
@@ -250,6 +251,7 @@ module rqc_csr (
       `RQC_CSR_EPOCH:        rd_data[`RQC_EPOCH_TIME] = epoch_reg;
       `RQC_CSR_TIMEBASE:     rd_data[`RQC_TIMEBASE_TIME] = timebase;
       `RQC_CSR_CURSOR_START: rd_data[`RQC_CURSOR_TIME] = cursor_start;
+      `RQC_CSR_REBASE:       rd_data = rebase;
       `RQC_CSR_LATE_INFO: begin
         rd_data[`RQC_LATE_INFO_TIME] = late_info[`RQC_LATE_INFO_TIME];
         rd_data[`RQC_LATE_INFO_LANE] = late_info[`RQC_LATE_INFO_LANE];

@@ -206,6 +206,7 @@
 `define RQC_CSR_RECORD_CFG    12'h060
 `define RQC_CSR_VERSION       12'h068
 `define RQC_CSR_ERR_INFO      12'h070
+`define RQC_CSR_REBASE        12'h078
 `define RQC_CSR_LANE_CNT      12'h100
 `define RQC_CSR_ACTIVITY      12'h200
 `define RQC_CSR_ID_VALUE      32'h5251_4350
@@ -347,6 +348,8 @@
 `define RQC_VERSION_VALUE     15:0
 `define RQC_ERR_INFO_QUBIT    3:0
 `define RQC_ERR_INFO_LANE     12:8
+`define RQC_REBASE_CURSOR     47:0
+`define RQC_REBASE_COUNT      63:48
 `define RQC_LANE_CNT_LATE     31:0
 `define RQC_LANE_CNT_UNRESOLVED 63:32
 `define RQC_ACTIVITY_CYCLES   31:0

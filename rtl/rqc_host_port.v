@@ -102,6 +102,7 @@ module rqc_host_port #(
     input  wire                                   sync_done_pulse,
     input  wire [                `RQC_TIME_W-1:0] timebase,
     input  wire [                `RQC_TIME_W-1:0] cursor_start,
+    input  wire [                             63:0] rebase,
     input  wire [             `RQC_VERSION_W-1:0] version,
     input  wire [                           52:0] late_info,
     // Events in
@@ -320,6 +321,7 @@ module rqc_host_port #(
       .sync_done_pulse  (sync_done_pulse),
       .timebase         (timebase),
       .cursor_start     (cursor_start),
+      .rebase           (rebase),
       .version          (version),
       .late_info        (late_info),
       .err_set          (err_set),

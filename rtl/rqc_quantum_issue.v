@@ -39,6 +39,7 @@ module rqc_quantum_issue (
     output wire                                  issue_at_shot,
     output wire [`RQC_NUM_QUBITS*`RQC_SEQ_W-1:0] issued_count,
     output wire [               `RQC_TIME_W-1:0] cursor_start,
+    output wire [                          63:0] rebase,
     output wire [                           1:0] credit_take,
 
     // Events
@@ -95,6 +96,8 @@ module rqc_quantum_issue (
   reg [TW-1:0] cursor_reg;
   reg [TW-1:0] cursor_start_reg;
   reg [TW-1:0] rebase_time_reg;
+  reg [TW-1:0] rebase_cursor_reg;
+  reg [15:0] rebase_count_reg;
   reg [NQ-1:0] bundle_used_reg;
   reg [1:0] shot_state_reg;
   reg [NQ*SW-1:0] count_reg;
@@ -216,6 +219,8 @@ module rqc_quantum_issue (
   // ---------------------------------------------------------------- Cursor
 
   wire [TW-1:0] run_cursor = timebase + REBASE_SAMPLES;
+  wire shot_moves = (cursor_reg < rebase_time_reg);
+  wire [TW-1:0] shot_cursor = shot_moves ? rebase_time_reg : cursor_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -226,8 +231,22 @@ module rqc_quantum_issue (
       cursor_start_reg <= run_cursor;
     end else if (advance_go) begin
       cursor_reg <= cursor_reg + {{(TW - 32) {1'b0}}, head_data};
-    end else if (shot_release && (cursor_reg < rebase_time_reg)) begin
+    end else if (shot_release && shot_moves) begin
       cursor_reg <= rebase_time_reg;
+    end
+  end
+
+  // Last re-base for the host, reset by rst_n alone like the CSRs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rebase_cursor_reg <= {TW{1'b0}};
+      rebase_count_reg  <= 16'd0;
+    end else if (run_pulse) begin
+      rebase_cursor_reg <= run_cursor;
+      rebase_count_reg  <= 16'd0;
+    end else if (shot_release) begin
+      rebase_cursor_reg <= shot_cursor;
+      rebase_count_reg  <= rebase_count_reg + 16'd1;
     end
   end
 
@@ -393,6 +412,7 @@ module rqc_quantum_issue (
   assign issue_at_shot = (shot_state_reg == SHOT_WAIT);
   assign issued_count = count_reg;
   assign cursor_start = cursor_start_reg;
+  assign rebase = {rebase_count_reg, rebase_cursor_reg};
   assign err_set = err_set_reg;
   assign err_info_pulse = err_info_pulse_reg;
   assign err_info = err_info_reg;

@@ -142,6 +142,7 @@ module rqc_top #(
   wire                                   issue_at_shot;
   wire [ `RQC_NUM_QUBITS*`RQC_SEQ_W-1:0] issued_count;
   wire [                `RQC_TIME_W-1:0] cursor_start;
+  wire [                           63:0] rebase;
   wire [                            1:0] credit_take;
   wire [             `RQC_NUM_LANES-1:0] q_valid;
   wire [`RQC_NUM_LANES*`RQC_ENTRY_W-1:0] q_entry;
@@ -325,6 +326,7 @@ module rqc_top #(
       .sync_done_pulse   (sync_done_pulse),
       .timebase          (timebase),
       .cursor_start      (cursor_start),
+      .rebase            (rebase),
       .version           (version),
       .late_info         (late_info),
       .err_set           (err_set),
@@ -442,6 +444,7 @@ module rqc_top #(
       .issue_at_shot (issue_at_shot),
       .issued_count  (issued_count),
       .cursor_start  (cursor_start),
+      .rebase        (rebase),
       .credit_take   (credit_take),
       .err_set       (err_set_issue),
       .err_info_pulse(err_info_issue_pulse),

@@ -44,6 +44,7 @@
 #define RQC_CSR_RECORD_CFG          0x060u
 #define RQC_CSR_VERSION             0x068u
 #define RQC_CSR_ERR_INFO            0x070u
+#define RQC_CSR_REBASE              0x078u
 #define RQC_CSR_LANE_CNT            0x100u
 #define RQC_CSR_ACTIVITY            0x200u
 #define RQC_CSR_ID_VALUE            0x52514350u
@@ -155,6 +156,12 @@
 #define RQC_ERR_INFO_QUBIT_MASK     0xfull
 #define RQC_ERR_INFO_LANE_SHIFT     8
 #define RQC_ERR_INFO_LANE_MASK      0x1full
+
+/* REBASE */
+#define RQC_REBASE_CURSOR_SHIFT     0
+#define RQC_REBASE_CURSOR_MASK      0xffffffffffffull
+#define RQC_REBASE_COUNT_SHIFT      48
+#define RQC_REBASE_COUNT_MASK       0xffffull
 
 /* LANE_CNT[n] and ACTIVITY[n] */
 #define RQC_LANE_CNT_LATE_SHIFT     0

@@ -34,6 +34,7 @@ STATUS_INPUTS = {
     "sync_done_pulse": 0,
     "timebase": 0,
     "cursor_start": 0,
+    "rebase": 0,
     "version": 0,
     "late_info": 0,
     "err_set": 0,

@@ -35,6 +35,7 @@ FIXED, INCR, WRAP = AxiBurstType.FIXED, AxiBurstType.INCR, AxiBurstType.WRAP
 # CSR offsets and fields (interface specification, Control and status registers)
 ID, CTRL, START_PC, STATUS, ERR, IRQ_EN = 0x000, 0x008, 0x010, 0x018, 0x020, 0x028
 HALT_INFO, EPOCH, TIMEBASE, CURSOR_START, LATE_INFO = 0x030, 0x038, 0x040, 0x048, 0x050
+REBASE = 0x078
 SAT, RECORD_CFG, VERSION, ERR_INFO = 0x058, 0x060, 0x068, 0x070
 LANE_CNT, ACTIVITY = 0x100, 0x200
 ID_VALUE = 0x52514350
@@ -319,7 +320,7 @@ async def control_and_status_registers(dut):
 
     # Reset values
     assert await read64(env, CSR + ID) == ID_VALUE
-    for offset in (CTRL, START_PC, ERR, IRQ_EN, HALT_INFO, EPOCH, LATE_INFO, SAT, RECORD_CFG, ERR_INFO, 0x078, 0x0F8, 0x1C0, 0x2C0, 0xFF8):
+    for offset in (CTRL, START_PC, ERR, IRQ_EN, HALT_INFO, EPOCH, LATE_INFO, SAT, RECORD_CFG, ERR_INFO, REBASE, 0x080, 0x0F8, 0x1C0, 0x2C0, 0xFF8):
         assert await read64(env, CSR + offset) == 0, f"offset 0x{offset:03x}"
     assert await read64(env, CSR + STATUS) == STATUS_DRAINED
     assert int(dut.core_rst_n.value) == 1 and int(dut.irq.value) == 0
@@ -345,11 +346,13 @@ async def control_and_status_registers(dut):
     dut.halt_cause.value = 3
     dut.timebase.value = 0x123456789AB4
     dut.cursor_start.value = 0xABCDEF012340
+    dut.rebase.value = 0x8001_0000_0001_2344
     dut.version.value = 0xBEEF
     await env.cycles(1)
     assert await read64(env, CSR + HALT_INFO) == 0x3 << 16 | 0x2ABC
     assert await read64(env, CSR + TIMEBASE) == 0x123456789AB4
     assert await read64(env, CSR + CURSOR_START) == 0xABCDEF012340
+    assert await read64(env, CSR + REBASE) == 0x8001_0000_0001_2344
     assert await read64(env, CSR + VERSION) == 0xBEEF
 
     # Drained follows every condition

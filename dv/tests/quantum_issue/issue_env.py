@@ -57,6 +57,7 @@ class IssueEnv:
         self.record_drops = 0
         self.dropped_windows = 0
         self.rebase_times = []
+        self.rebase_seen = []
         self.shot_returns = []
         self.at_shot = 0
         self.shot_policy = None
@@ -190,6 +191,9 @@ class IssueEnv:
         if self.at_shot and not at_shot:
             # The cycle before this one released the boundary
             self.rebase_times.append(self.last_timebase)
+        rebase = int(dut.rebase.value)
+        if not self.rebase_seen or rebase != self.rebase_seen[-1][1]:
+            self.rebase_seen.append((self.cycle, rebase))
         self.at_shot = at_shot
         self.last_timebase = self.timebase
         if at_shot and self.shot_policy is not None:
@@ -209,6 +213,7 @@ class IssueEnv:
         self.dropped_windows = 0
         self.credit_takes = 0
         self.rebase_times = []
+        self.rebase_seen = []
         self.shot_returns = []
         self.credits = credits
         self.initial_credits = credits
@@ -241,16 +246,38 @@ def model_issue(env, entries, cursor):
     returns = list(env.shot_returns)
     rebases = list(env.rebase_times)
 
+    cursors = []
+
     def hook(issue, boundary):
         index = len(issue.shots) - 1
         if index < len(returns):
             issue.return_credit(returns[index])
+        before = issue.cursor
         if index < len(rebases):
             issue.cursor = max(issue.cursor, (rebases[index] + REBASE_SAMPLES) & ((1 << 48) - 1))
+        cursors.append((before, issue.cursor))
 
     model = Issue(env.table, cursor=cursor, credits=env.initial_credits, shot_hook=hook)
     model.expand([FifoEntry(kind, data, 0, 0) for kind, data in entries])
+    model.boundary_cursors = cursors
     return model
+
+
+def compare_rebase(env, model, cursor_start, label=""):
+    """REBASE values seen since the RUN against the RUN cursor and the model's cursor after each boundary."""
+    expected = [(0, cursor_start)] + [(index + 1, after) for index, (_, after) in enumerate(model.boundary_cursors)]
+    seen = [(value >> 48, value & ((1 << 48) - 1)) for _, value in env.rebase_seen]
+    # Values from before the RUN end at the last one with count zero and the RUN cursor
+    starts = [index for index, entry in enumerate(seen) if entry == expected[0]]
+    if not starts:
+        return [f"{label} REBASE never showed the RUN cursor {cursor_start:#x} with count 0"]
+    seen = seen[starts[-1]:]
+    if seen != expected:
+        for index, (got, want) in enumerate(zip(seen + [None] * len(expected), expected)):
+            if got != want:
+                return [f"{label} REBASE value {index} is {got}, expected (count, cursor) {want}"]
+        return [f"{label} REBASE has {len(seen)} values, expected {len(expected)}"]
+    return []
 
 
 def compare_steps(env, model, label="", credit=True):

@@ -11,7 +11,7 @@ import random
 
 import cocotb
 
-from issue_env import REBASE_SAMPLES, IssueEnv, compare_steps, model_issue
+from issue_env import REBASE_SAMPLES, IssueEnv, compare_rebase, compare_steps, model_issue
 from rqc_model import asm
 from rqc_model.asm import OpEntry
 from rqc_model.isa import KIND_ADVANCE, KIND_HALT, KIND_MASK, KIND_OP, KIND_SHOT
@@ -270,11 +270,45 @@ async def shots_and_credits(dut):
     shots = sum(1 for kind, _ in entries if kind == KIND_SHOT)
     if len(env.rebase_times) != shots:
         faults.append(f"{len(env.rebase_times)} shot boundaries released, expected {shots}")
+    faults += compare_rebase(env, model, (env.run_timebase + REBASE_SAMPLES) & ((1 << 48) - 1), "shots")
     windows = sum(1 for event in model.events() if event.type == EV_WINDOW and event.win_credit)
     if env.credit_takes != windows:
         faults.append(f"{env.credit_takes} credits taken, expected {windows}")
     assert not faults, "\n".join(faults)
     assert env.record_drops > 0, "no window ran without a credit"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def rebase_register(dut):
+    """REBASE follows RUN and every shot boundary, whether the boundary moves the cursor or not."""
+    # The first boundary finds the cursor far ahead. The second is held for
+    # lack of credits until the timebase has passed the cursor, so it moves it.
+    # The third follows at once and leaves the cursor where the second put it.
+    op = asm.operation(X90, mask=0x0003)
+    parts = [[(KIND_ADVANCE, 2000), (KIND_OP, op), (KIND_SHOT, 0)],
+             [(KIND_ADVANCE, 8), (KIND_OP, op), (KIND_SHOT, 0)],
+             [(KIND_ADVANCE, 400), (KIND_OP, op), (KIND_SHOT, 0)]]
+    entries = [entry for part in parts for entry in part]
+    env = IssueEnv(dut, make_table(), seed=17, valid_prob=1.0, ready_prob=1.0, credits=4, reserve=4)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    env.send(parts[0])
+    await env.drain()
+    env.credits = 0
+    env.send(parts[1])
+    await env.cycles(800)
+    assert len(env.rebase_times) == 1, "the second boundary left without credits"
+    env.credits = 4
+    await env.drain()
+    env.send(parts[2])
+    await env.drain()
+    faults, model = check_run(env, entries, "rebase")
+    faults += compare_rebase(env, model, (env.run_timebase + REBASE_SAMPLES) & ((1 << 48) - 1), "rebase")
+    moved = [after != before for before, after in model.boundary_cursors]
+    if moved != [False, True, False]:
+        faults.append(f"boundaries moved the cursor as {moved}, the case needs [False, True, False]")
+    assert not faults, "\n".join(faults)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -397,6 +431,7 @@ async def reset_under_traffic(dut, signal):
     env.send(entries)
     await env.cycles(150)
     assert env.writes, "nothing written before the reset"
+    rebase_before = int(dut.rebase.value)
     dut.core_rst_n.value = 0
     if signal == "rst_n":
         dut.rst_n.value = 0
@@ -404,6 +439,11 @@ async def reset_under_traffic(dut, signal):
     dut.core_rst_n.value = 1
     dut.rst_n.value = 1
     env.restart()
+    # REBASE is kept through a core reset and cleared by rst_n
+    rebase_after = int(dut.rebase.value)
+    expected_rebase = 0 if signal == "rst_n" else rebase_before
+    assert rebase_after == expected_rebase, \
+        f"REBASE {rebase_after:#x} after the {signal} reset, expected {expected_rebase:#x}"
     assert int(dut.issue_idle.value) and int(dut.s_qi_ready.value), "issue not idle after the reset"
     assert env.issued_counts() == [0] * 16, "issued counts survived the reset"
     # Mask register 0 is clear again, so this operation makes nothing; the rest is compared
@@ -413,7 +453,9 @@ async def reset_under_traffic(dut, signal):
     env.run()
     env.send(after)
     await env.drain()
-    faults, _ = check_run(env, after, f"after {signal}")
+    faults, model = check_run(env, after, f"after {signal}")
+    faults += compare_rebase(env, model, (env.run_timebase + REBASE_SAMPLES) & ((1 << 48) - 1),
+                             f"after {signal}")
     assert not faults, "\n".join(faults)
 
 

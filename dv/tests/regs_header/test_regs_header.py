@@ -17,12 +17,13 @@ DEFS = ROOT / "rtl" / "rqc_defs.vh"
 # halt causes and core states. Names ending in _W are widths, not fields.
 VISIBLE = re.compile(
     r"RQC_(BASE|CSR|CTRL|STAT|ERR|RES|RR|REC|OP|CAL|HALT|CORE|START_PC|EPOCH|TIMEBASE|CURSOR|LATE_INFO"
-    r"|SAT|RECORD_CFG|VERSION_VALUE|ERR_INFO|LANE_CNT|ACTIVITY|SHOT_COUNT_VALUE)(_\w+)?$"
+    r"|SAT|RECORD_CFG|VERSION_VALUE|ERR_INFO|REBASE|LANE_CNT|ACTIVITY|SHOT_COUNT_VALUE)(_\w+)?$"
     r"|RQC_(TONE_ENV|FLUX_ENV|WEIGHT)_STRIDE$"
 )
-# Sizes that are no register field
+# Sizes and timing constants that are no register field
 NOT_IN_HEADER = {
     "RQC_OP_DEPTH",
+    "RQC_REBASE_LEAD",
 }
 
 VERILOG_NUMBER = re.compile(r"^(?:(\d+)'([hdb]))?([0-9a-fA-F_]+)$")
