@@ -325,8 +325,8 @@ at least ``record_reserve``, ``commit_pending`` is low and ``copy_busy`` is
 low. In the cycle it leaves, the cursor becomes the larger of itself and the
 timebase plus 192 (four times the rebase lead). The compare uses a copy of
 the timebase registered one cycle earlier plus 196, which is the same value.
-The REBASE register sits in issue, next to the cursor, so it changes on the
-same edge, but it is reset by ``rst_n`` alone. ``issue_at_shot`` is the
+The CURSOR_START and REBASE registers sit in issue, next to the cursor, so
+they change on the same edge, but they are reset by ``rst_n`` alone. ``issue_at_shot`` is the
 state register itself, so a commit that sees it high can rely on issue still
 being there. Nothing is looked up or written
 while ``copy_busy`` is high. The copy must start only while ``issue_at_shot``

@@ -225,10 +225,8 @@ module rqc_quantum_issue (
   always @(posedge clk) begin
     if (rst) begin
       cursor_reg <= {TW{1'b0}};
-      cursor_start_reg <= {TW{1'b0}};
     end else if (run_pulse) begin
       cursor_reg <= run_cursor;
-      cursor_start_reg <= run_cursor;
     end else if (advance_go) begin
       cursor_reg <= cursor_reg + {{(TW - 32) {1'b0}}, head_data};
     end else if (shot_release && shot_moves) begin
@@ -236,12 +234,14 @@ module rqc_quantum_issue (
     end
   end
 
-  // Last re-base for the host, reset by rst_n alone like the CSRs
+  // CURSOR_START and REBASE for the host, reset by rst_n alone like the CSRs
   always @(posedge clk) begin
     if (!rst_n) begin
+      cursor_start_reg  <= {TW{1'b0}};
       rebase_cursor_reg <= {TW{1'b0}};
       rebase_count_reg  <= 16'd0;
     end else if (run_pulse) begin
+      cursor_start_reg  <= run_cursor;
       rebase_cursor_reg <= run_cursor;
       rebase_count_reg  <= 16'd0;
     end else if (shot_release) begin

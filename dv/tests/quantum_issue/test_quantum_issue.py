@@ -432,6 +432,7 @@ async def reset_under_traffic(dut, signal):
     await env.cycles(150)
     assert env.writes, "nothing written before the reset"
     rebase_before = int(dut.rebase.value)
+    start_before = int(dut.cursor_start.value)
     dut.core_rst_n.value = 0
     if signal == "rst_n":
         dut.rst_n.value = 0
@@ -439,11 +440,11 @@ async def reset_under_traffic(dut, signal):
     dut.core_rst_n.value = 1
     dut.rst_n.value = 1
     env.restart()
-    # REBASE is kept through a core reset and cleared by rst_n
-    rebase_after = int(dut.rebase.value)
-    expected_rebase = 0 if signal == "rst_n" else rebase_before
-    assert rebase_after == expected_rebase, \
-        f"REBASE {rebase_after:#x} after the {signal} reset, expected {expected_rebase:#x}"
+    # CURSOR_START and REBASE are kept through a core reset and cleared by rst_n
+    for name, before in (("cursor_start", start_before), ("rebase", rebase_before)):
+        after = int(getattr(dut, name).value)
+        expected = 0 if signal == "rst_n" else before
+        assert after == expected, f"{name} {after:#x} after the {signal} reset, expected {expected:#x}"
     assert int(dut.issue_idle.value) and int(dut.s_qi_ready.value), "issue not idle after the reset"
     assert env.issued_counts() == [0] * 16, "issued counts survived the reset"
     # Mask register 0 is clear again, so this operation makes nothing; the rest is compared
