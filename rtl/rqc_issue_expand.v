@@ -71,7 +71,7 @@ module rqc_issue_expand (
   reg s2_marker_reg;
   reg [NQ-1:0] s2_mask_reg;
   reg [`RQC_TIME_W-1:0] s2_time_reg;
-  reg [`RQC_TIME_W-1:0] s2_win_time_reg;
+  reg [10:0] s2_win_low_reg;
   reg s2_cond_en_reg;
   reg s2_cond_own_reg;
   reg s2_cond_pol_reg;
@@ -214,7 +214,7 @@ module rqc_issue_expand (
       s2_marker_reg <= s_marker;
       s2_mask_reg <= s_mask;
       s2_time_reg <= s_time;
-      s2_win_time_reg <= s_time + {{(`RQC_TIME_W - 10) {1'b0}}, s_acq_delay};
+      s2_win_low_reg <= {1'b0, s_time[9:0]} + {1'b0, s_acq_delay};
       s2_cond_en_reg <= s_cond_en;
       s2_cond_own_reg <= s_cond_en && s_cond_own;
       s2_cond_pol_reg <= s_cond_en && s_cond_pol;
@@ -277,11 +277,18 @@ module rqc_issue_expand (
     end
   end
 
+  // The window time is split over two stages, because the delay comes late
+  // from the opcode table: the low bits and their carry in s2, the carry into
+  // the high bits here
+  wire [`RQC_TIME_W-11:0] win_high = s2_time_reg[`RQC_TIME_W-1:10]
+      + {{(`RQC_TIME_W - 11) {1'b0}}, s2_win_low_reg[10]};
+  wire [`RQC_TIME_W-1:0] s2_win_time = {win_high, s2_win_low_reg[9:0]};
+
   always @(posedge clk) begin
     if (s3_load) begin
       s3_lanes_reg <= step_lanes;
       s3_time_reg <= s2_time_reg;
-      s3_acq_time_reg <= s2_marker_reg ? s2_time_reg : s2_win_time_reg;
+      s3_acq_time_reg <= s2_marker_reg ? s2_time_reg : s2_win_time;
       s3_xy_phase_reg <= s2_phase_mode_reg;
       s3_xy_data_reg <= s2_phase_mode_reg ? {{(DATA_W - 16) {1'b0}}, s2_xy_phase_reg}
           : s2_xy_pulse_reg;
