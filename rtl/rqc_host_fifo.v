@@ -64,8 +64,13 @@ module rqc_host_fifo #(
     end
   end
 
-  // Storage
+  // Storage and head select
+  // The head is an AND-OR over the entries, so a pointer past the last entry
+  // reads zero rather than an undefined array element.
+  wire [WIDTH-1:0] head[0:DEPTH];
   genvar g;
+
+  assign head[0] = {WIDTH{1'b0}};
   generate
     for (g = 0; g < DEPTH; g = g + 1) begin : g_entry
       localparam [POINTER_W-1:0] SLOT = g;
@@ -75,11 +80,13 @@ module rqc_host_fifo #(
           entry_reg[g] <= s_data;
         end
       end
+
+      assign head[g+1] = head[g] | (entry_reg[g] & {WIDTH{read_ptr_reg == SLOT}});
     end
   endgenerate
 
   assign s_ready = s_ready_reg;
   assign m_valid = m_valid_reg;
-  assign m_data  = entry_reg[read_ptr_reg];
+  assign m_data  = head[DEPTH];
 
 endmodule
