@@ -143,8 +143,10 @@ ERR.COMMIT_DONE and ERR.SYNC_DONE, and any ``sat_set`` bit sets ERR.SAT.
 The AXI engines check program accesses against a registered running flag,
 which is set in the cycle the core starts and drops with a STOP, but one
 cycle after a halt, because a halt is only seen from ``core_state``. Each AXI
-channel passes a small flop FIFO, and the ready and valid outputs are gated
-by ``rst_n``, so nothing is accepted or offered in any reset cycle and an
+channel passes a small flop FIFO that keeps its entries in place behind read
+and write pointers, so a late push or pop only reaches the pointers and the
+write enables, not every stored bit. The head is an AND-OR over the entries.
+The ready and valid outputs are gated by ``rst_n``, so nothing is accepted or offered in any reset cycle and an
 address is accepted in the first cycle after it. The write engine runs one beat
 a cycle into the CSRs and the lane memory bus, and one 32-bit word a cycle
 into the program RAM and scratchpad; a word with a partial strobe takes a
@@ -246,6 +248,20 @@ a load's data is taken from ``spad_rdata`` in WB. A load followed at once by
 a use of its result holds ID for two cycles. The link value of JAL and JALR is
 ``(PC + 1) mod 16384``.
 
+Each stage is one register-to-register step at 360 MHz. IF holds the PC
+increment and the redirect mux. ID holds the decoder, the register read with
+the write-back bypass, the branch target add and the load interlock. EX holds
+the forwarding muxes, the ALU, the branch compare, the loop counter read and
+the scratchpad address check, and ends in the commit and hold decision that
+enables every ID-to-EX register, so it is the longest stage. MEM and WB only
+register. The scratchpad data arrives late in WB, straight from the RAM
+through the host port, so we write it back and bypass it into ID but never
+forward it into EX. Forwarded, it ran through the ALU into the address check
+and the halt decision, which was the worst path of the unit. The price is the
+second interlock cycle after a load. Branch feedback keeps its cycles: FMR
+takes the result register in EX, and a branch right after it gets the value
+forwarded from MEM.
+
 Quantum instructions leave EX into the ``m_qi_*`` output register, and EX
 holds while that register is full and not taken. FMR holds in EX until the
 output register is empty, ``issue_idle`` is high and the qubit's completed
@@ -308,7 +324,9 @@ lanes gated by "every one of them is ready" and so are not registers, and
 ``op_rd_en`` is dispatch's decision in the same cycle. ``issue_idle`` is the
 AND of registered flags (FIFO empty, no operation looked up or being
 expanded, no shot boundary in progress), so it falls in the cycle after a
-push.
+push. A window's time is the cursor plus the acquisition delay from the
+table, which arrives late in the lookup cycle, so we add only the low ten bits
+there and carry into the high bits when the step is registered.
 
 Windows are never conditional and are written whole, in the first pulse
 step of their operation, because a muted window would leave a counted
