@@ -436,6 +436,16 @@ play are dropped at release without a count: windows and markers on tone and
 flux queues, phase updates on flux queues, and pulses and phase updates on
 acquisition queues.
 
+The release decision needs the head's distance to its cycle, clamped to five
+bits, in the cycle the head is released. We register it a cycle ahead. Each
+cycle both the fetch register and the head register are measured against
+``now`` into registers of their own, and in the cycle after a head load the
+head uses the fetch measure. The subtraction is 46 bits wide, so we split it
+in two halves of 23 bits and form the upper half for both carries. The
+release decision (arm-stage room, head valid) only picks between two
+registered measures. Nothing was added to the latency: an entry written in
+cycle ``W`` can still be released in ``W + 3``.
+
 Arm stage and decision
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -221,8 +221,8 @@ module rqc_queue_formal (
       c_due_at_lead : cover (rel_valid && rel_lead == RELEASE_LEAD && tag_out);
       a_last_time : assert (dut.prev_time_reg == last_time_reg);
       if (dut.head_valid_reg) begin
-        a_head_delta : assert (dut.head_delta_reg == head_delta);
-        a_head_near : assert (dut.head_near_reg == (head_lead <= RELEASE_LEAD));
+        a_head_delta : assert (dut.head_delta == head_delta);
+        a_head_near : assert (dut.head_near == (head_lead <= RELEASE_LEAD));
         a_head_order : assert (dut.head_order_late_reg == (head_time < last_time_reg));
       end
     end

@@ -28,6 +28,8 @@ module rqc_event_queue (
   localparam COUNT_W = PTR_W + 1;
   localparam CYCLE_W = `RQC_TIME_W - 2;
   localparam DELTA_W = 5;
+  localparam LOW_W = CYCLE_W / 2;
+  localparam HIGH_W = CYCLE_W - LOW_W;
   localparam TIME_LSB = `RQC_PAYLOAD_W;
 
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH;
@@ -46,14 +48,18 @@ module rqc_event_queue (
   reg fetch_valid_reg;
   reg head_valid_reg;
   reg [`RQC_ENTRY_W-1:0] head_entry_reg;
-  reg [DELTA_W-1:0] head_delta_reg;
-  reg head_near_reg;
+  reg [DELTA_W:0] fetch_measure_reg;
+  reg [DELTA_W:0] head_measure_reg;
+  reg head_fresh_reg;
   reg head_order_late_reg;
   reg [`RQC_TIME_W-1:0] prev_time_reg;
 
   wire [`RQC_ENTRY_W-1:0] fetch_entry;
 
-  wire release_head = head_valid_reg & head_near_reg & arm_room;
+  wire [DELTA_W-1:0] head_delta;
+  wire head_near;
+
+  wire release_head = head_valid_reg & head_near & arm_room;
   wire head_load = fetch_valid_reg & (~head_valid_reg | release_head);
   wire ram_read = (ram_count_reg != {COUNT_W{1'b0}}) & (~fetch_valid_reg | head_load);
 
@@ -101,17 +107,37 @@ module rqc_event_queue (
   end
 
   // Distance of the head to its cycle, seen from the next cycle
-  // We subtract from the entry that will be head next cycle, so the clamped
-  // distance is ready at the head without a wide compare in the release path.
-  wire [CYCLE_W-1:0] next_head_cycle = head_load ? fetch_time[`RQC_TIME_W-1:2] :
-                                                   head_time[`RQC_TIME_W-1:2];
-  wire [CYCLE_W-1:0] distance = next_head_cycle + ~now_cycle;
-  wire distance_past = distance[CYCLE_W-1];
-  wire distance_far = |distance[CYCLE_W-2:DELTA_W];
-  wire [DELTA_W-1:0] delta_next = distance_past ? {DELTA_W{1'b0}} :
-                                  distance_far  ? {DELTA_W{1'b1}} :
-                                                  distance[DELTA_W-1:0];
-  wire near_next = distance_past | (~distance_far & (distance[DELTA_W-1:0] <= RELEASE_LEAD));
+  // The fetch entry and the head are measured every cycle into registers of
+  // their own, and the head takes the fetch measure in the cycle after a
+  // load. Picking before the subtraction would put the release decision in
+  // front of it. Each subtraction is split in two halves with the upper one
+  // formed for both carries, because one 46-bit carry chain does not fit in
+  // the cycle.
+  function [DELTA_W:0] measure;
+    input [CYCLE_W-1:0] cycle;
+    input [CYCLE_W-1:0] now;
+    reg [LOW_W:0] low;
+    reg [HIGH_W-1:0] high_carry;
+    reg [HIGH_W-1:0] high_plain;
+    reg [HIGH_W-1:0] high;
+    reg past;
+    reg far;
+    begin
+      low = {1'b0, cycle[LOW_W-1:0]} + {1'b0, ~now[LOW_W-1:0]};
+      high_plain = cycle[CYCLE_W-1:LOW_W] + ~now[CYCLE_W-1:LOW_W];
+      high_carry = cycle[CYCLE_W-1:LOW_W] + ~now[CYCLE_W-1:LOW_W] + 1'b1;
+      high = low[LOW_W] ? high_carry : high_plain;
+      past = high[HIGH_W-1];
+      far = |high[HIGH_W-2:0] | |low[LOW_W-1:DELTA_W];
+      measure[DELTA_W] = past | (~far & (low[DELTA_W-1:0] <= RELEASE_LEAD));
+      measure[DELTA_W-1:0] = past ? {DELTA_W{1'b0}} : far ? {DELTA_W{1'b1}} : low[DELTA_W-1:0];
+    end
+  endfunction
+
+  wire [DELTA_W:0] head_measure = head_fresh_reg ? fetch_measure_reg : head_measure_reg;
+
+  assign head_delta = head_measure[DELTA_W-1:0];
+  assign head_near  = head_measure[DELTA_W];
 
   // Order check against the event released just before
   // A SYNC may move the timebase back, so it forgets the last time. It is
@@ -123,15 +149,17 @@ module rqc_event_queue (
     if (!core_rst_n) begin
       fetch_valid_reg     <= 1'b0;
       head_valid_reg      <= 1'b0;
-      head_delta_reg      <= {DELTA_W{1'b0}};
-      head_near_reg       <= 1'b0;
+      fetch_measure_reg   <= {(DELTA_W + 1) {1'b0}};
+      head_measure_reg    <= {(DELTA_W + 1) {1'b0}};
+      head_fresh_reg      <= 1'b0;
       head_order_late_reg <= 1'b0;
       prev_time_reg       <= {`RQC_TIME_W{1'b0}};
     end else begin
       fetch_valid_reg <= ram_read | (fetch_valid_reg & ~head_load);
-      head_valid_reg  <= head_load | (head_valid_reg & ~release_head);
-      head_delta_reg  <= delta_next;
-      head_near_reg   <= near_next;
+      head_valid_reg <= head_load | (head_valid_reg & ~release_head);
+      fetch_measure_reg <= measure(fetch_time[`RQC_TIME_W-1:2], now_cycle);
+      head_measure_reg <= measure(head_time[`RQC_TIME_W-1:2], now_cycle);
+      head_fresh_reg <= head_load;
       if (head_load) begin
         head_order_late_reg <= order_late_next;
       end
@@ -151,13 +179,13 @@ module rqc_event_queue (
   end
 
   // Release
-  wire time_late = head_delta_reg < MIN_LEAD;
+  wire time_late = head_delta < MIN_LEAD;
 
   assign rel_valid = release_head;
   assign rel_entry = head_entry_reg;
   // At release the distance is at most the release lead, so four bits hold
   // the wait
-  assign rel_wait  = (head_delta_reg > WAIT_BIAS) ? head_delta_reg[3:0] - WAIT_BIAS[3:0] : 4'd0;
+  assign rel_wait  = (head_delta > WAIT_BIAS) ? head_delta[3:0] - WAIT_BIAS[3:0] : 4'd0;
   assign rel_late  = (time_late | head_order_late_reg) & ~head_is_marker;
   assign s_ready   = ready_reg;
   assign idle_next = occupancy_next == {COUNT_W{1'b0}};
