@@ -507,6 +507,37 @@ lowest replaced tone, or the qubit of the lowest gap-muted readout tone.
 by ``rst_n`` alone. The register bus acknowledges one cycle after the request
 and ignores writes.
 
+Sizes
+~~~~~
+
+The line counts and the queue depth are parameters of ``rqc_timeline``. They
+default to the full block, which is the only size the top level and the tests
+use. Smaller values only serve the layout trial of ``make pnr``. Lanes are
+numbered XY first, then readout drive, flux and acquisition, and tones by XY
+tones first, so a reduced block keeps the order of the full one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``XY_LINES``
+     - 4
+     - XY lines of four tones
+   * - ``RO_LINES``
+     - 2
+     - Readout-drive lines of eight tones (may be 0)
+   * - ``FLUX_CHANNELS``
+     - 16
+     - Flux lanes
+   * - ``ACQ_LINES``
+     - 2
+     - Acquisition lanes of eight tones
+   * - ``QUEUE_DEPTH``
+     - 32
+     - Entries per queue
+
 Tone synthesis
 --------------
 

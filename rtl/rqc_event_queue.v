@@ -7,7 +7,9 @@
 // head's distance to its cycle C from the absolute time, clamped to a few
 // bits, and release it into the arm stage once it is at most 20 cycles ahead.
 // At release we judge lateness and hand on how long it waits before leaving.
-module rqc_event_queue (
+module rqc_event_queue #(
+    parameter DEPTH = `RQC_QUEUE_DEPTH
+) (
     input  wire                    clk,
     input  wire                    core_rst_n,
     input  wire                    sync_clear,
@@ -23,7 +25,6 @@ module rqc_event_queue (
     output wire                    idle_next
 );
 
-  localparam DEPTH = `RQC_QUEUE_DEPTH;
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
   localparam CYCLE_W = `RQC_TIME_W - 2;

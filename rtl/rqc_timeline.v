@@ -1,75 +1,86 @@
 `include "rqc_defs.vh"
 
-// Timebase, event queues and arm stages of all 24 lanes
+// Timebase, event queues and arm stages of all lanes
 //
 // Each lane has a queue that releases into its arm stage up to 20 cycles
 // ahead, an arm stage that decides conditions in cycle C - 10, and a merge
 // stage that presents the lane inputs in cycle C - 8. Around them we keep the
 // timebase, the per-lane late and unresolved counters, LATE_INFO and the
-// error events.
-module rqc_timeline (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
-    input  wire                                   core_rst_n,
+// error events. The line counts default to the full block and are lowered
+// only for layout trials.
+module rqc_timeline #(
+    parameter XY_LINES      = `RQC_NUM_XY_LINES,
+    parameter RO_LINES      = `RQC_NUM_RO_LINES,
+    parameter FLUX_CHANNELS = `RQC_NUM_FLUX,
+    parameter ACQ_LINES     = `RQC_NUM_ACQ_LINES,
+    parameter QUEUE_DEPTH   = `RQC_QUEUE_DEPTH
+) (
+    input  wire                                                                clk,
+    input  wire                                                                rst_n,
+    input  wire                                                                core_rst_n,
     // Queues
-    input  wire [             `RQC_NUM_LANES-1:0] s_q_valid,
-    input  wire [`RQC_NUM_LANES*`RQC_ENTRY_W-1:0] s_q_entry,
-    output wire [             `RQC_NUM_LANES-1:0] s_q_ready,
+    input  wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] s_q_valid,
+    input  wire [(XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)*`RQC_ENTRY_W-1:0] s_q_entry,
+    output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] s_q_ready,
     // Time
-    input  wire                                   sync_in,
-    input  wire                                   sync_arm,
-    input  wire [                `RQC_TIME_W-1:0] epoch,
-    input  wire                                   drained,
-    output wire [                `RQC_TIME_W-1:0] timebase,
-    output wire                                   sync_clear_pulse,
-    output wire                                   sync_done_pulse,
+    input  wire                                                                sync_in,
+    input  wire                                                                sync_arm,
+    input  wire [                                             `RQC_TIME_W-1:0] epoch,
+    input  wire                                                                drained,
+    output wire [                                             `RQC_TIME_W-1:0] timebase,
+    output wire                                                                sync_clear_pulse,
+    output wire                                                                sync_done_pulse,
     // Results
-    input  wire [         `RQC_NUM_QUBITS*16-1:0] result_reg,
+    input  wire [                                      `RQC_NUM_QUBITS*16-1:0] result_reg,
     // Tone lanes, by global tone
-    output wire [             `RQC_NUM_TONES-1:0] tone_pulse_valid,
-    output wire [           `RQC_NUM_TONES*2-1:0] tone_pulse_pos,
-    output wire [          `RQC_NUM_TONES*11-1:0] tone_pulse_start,
-    output wire [          `RQC_NUM_TONES*12-1:0] tone_pulse_len,
-    output wire [          `RQC_NUM_TONES*16-1:0] tone_pulse_amp,
-    output wire [          `RQC_NUM_TONES*12-1:0] tone_pulse_flat,
-    output wire [             `RQC_NUM_TONES-1:0] tone_phase_valid,
-    output wire [          `RQC_NUM_TONES*64-1:0] tone_phase_inc,
+    output wire [         (XY_LINES*`RQC_XY_TONES+RO_LINES*`RQC_RO_TONES)-1:0] tone_pulse_valid,
+    output wire [       (XY_LINES*`RQC_XY_TONES+RO_LINES*`RQC_RO_TONES)*2-1:0] tone_pulse_pos,
+    output wire [      (XY_LINES*`RQC_XY_TONES+RO_LINES*`RQC_RO_TONES)*11-1:0] tone_pulse_start,
+    output wire [      (XY_LINES*`RQC_XY_TONES+RO_LINES*`RQC_RO_TONES)*12-1:0] tone_pulse_len,
+    output wire [      (XY_LINES*`RQC_XY_TONES+RO_LINES*`RQC_RO_TONES)*16-1:0] tone_pulse_amp,
+    output wire [      (XY_LINES*`RQC_XY_TONES+RO_LINES*`RQC_RO_TONES)*12-1:0] tone_pulse_flat,
+    output wire [         (XY_LINES*`RQC_XY_TONES+RO_LINES*`RQC_RO_TONES)-1:0] tone_phase_valid,
+    output wire [      (XY_LINES*`RQC_XY_TONES+RO_LINES*`RQC_RO_TONES)*64-1:0] tone_phase_inc,
     // Flux lanes
-    output wire [              `RQC_NUM_FLUX-1:0] flux_pulse_valid,
-    output wire [            `RQC_NUM_FLUX*2-1:0] flux_pulse_pos,
-    output wire [           `RQC_NUM_FLUX*11-1:0] flux_pulse_start,
-    output wire [           `RQC_NUM_FLUX*12-1:0] flux_pulse_len,
-    output wire [           `RQC_NUM_FLUX*16-1:0] flux_pulse_amp,
-    output wire [           `RQC_NUM_FLUX*12-1:0] flux_pulse_flat,
+    output wire [                                           FLUX_CHANNELS-1:0] flux_pulse_valid,
+    output wire [                                         FLUX_CHANNELS*2-1:0] flux_pulse_pos,
+    output wire [                                        FLUX_CHANNELS*11-1:0] flux_pulse_start,
+    output wire [                                        FLUX_CHANNELS*12-1:0] flux_pulse_len,
+    output wire [                                        FLUX_CHANNELS*16-1:0] flux_pulse_amp,
+    output wire [                                        FLUX_CHANNELS*12-1:0] flux_pulse_flat,
     // Acquisition lanes, by readout tone
-    output wire [            `RQC_NUM_QUBITS-1:0] win_valid,
-    output wire [          `RQC_NUM_QUBITS*2-1:0] win_pos,
-    output wire [         `RQC_NUM_QUBITS*12-1:0] win_len,
-    output wire [         `RQC_NUM_QUBITS*10-1:0] win_wstart,
-    output wire [            `RQC_NUM_QUBITS-1:0] win_late,
-    output wire [            `RQC_NUM_QUBITS-1:0] win_gap,
-    output wire [            `RQC_NUM_QUBITS-1:0] win_first,
-    output wire [          `RQC_NUM_QUBITS*8-1:0] win_mask,
-    output wire [            `RQC_NUM_QUBITS-1:0] win_credit,
-    output wire [         `RQC_NUM_ACQ_LINES-1:0] marker_valid,
+    output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_valid,
+    output wire [                             (ACQ_LINES*`RQC_RO_TONES)*2-1:0] win_pos,
+    output wire [                            (ACQ_LINES*`RQC_RO_TONES)*12-1:0] win_len,
+    output wire [                            (ACQ_LINES*`RQC_RO_TONES)*10-1:0] win_wstart,
+    output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_late,
+    output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_gap,
+    output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_first,
+    output wire [                             (ACQ_LINES*`RQC_RO_TONES)*8-1:0] win_mask,
+    output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_credit,
+    output wire [                                               ACQ_LINES-1:0] marker_valid,
     // Power and status
-    output wire [             `RQC_NUM_LANES-1:0] lane_wake,
-    output wire [             `RQC_NUM_LANES-1:0] lane_start,
-    output wire                                   timeline_empty,
-    output wire [                           52:0] late_info,
-    input  wire                                   late_clear,
+    output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] lane_wake,
+    output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] lane_start,
+    output wire                                                                timeline_empty,
+    output wire [                                                        52:0] late_info,
+    input  wire                                                                late_clear,
     // Register bus
-    input  wire                                   rb_tl_req,
-    input  wire [            `RQC_AXI_ADDR_W-1:0] rb_addr,
-    output wire                                   rb_tl_ack,
-    output wire [                           63:0] rb_tl_rdata,
+    input  wire                                                                rb_tl_req,
+    input  wire [                                         `RQC_AXI_ADDR_W-1:0] rb_addr,
+    output wire                                                                rb_tl_ack,
+    output wire [                                                        63:0] rb_tl_rdata,
     // Events
-    output wire [                 `RQC_ERR_W-1:0] err_set,
-    output wire                                   err_info_pulse,
-    output wire [                           12:0] err_info
+    output wire [                                              `RQC_ERR_W-1:0] err_set,
+    output wire                                                                err_info_pulse,
+    output wire [                                                        12:0] err_info
 );
 
-  localparam LANES = `RQC_NUM_LANES;
+  localparam LANE_RO0 = XY_LINES;
+  localparam LANE_FLUX0 = XY_LINES + RO_LINES;
+  localparam LANE_ACQ0 = LANE_FLUX0 + FLUX_CHANNELS;
+  localparam LANES = LANE_ACQ0 + ACQ_LINES;
+  localparam XY_TONE_COUNT = XY_LINES * `RQC_XY_TONES;
   localparam CYCLE_W = `RQC_TIME_W - 2;
   localparam TIME_LSB = `RQC_PAYLOAD_W;
   localparam LANE_W = 5;
@@ -113,15 +124,15 @@ module rqc_timeline (
   generate
     for (n = 0; n < LANES; n = n + 1) begin : g_lane
 
-      localparam IS_XY = n < `RQC_LANE_RO0;
-      localparam IS_RO = (n >= `RQC_LANE_RO0) && (n < `RQC_LANE_FLUX0);
-      localparam IS_FLUX = (n >= `RQC_LANE_FLUX0) && (n < `RQC_LANE_ACQ0);
+      localparam IS_XY = n < LANE_RO0;
+      localparam IS_RO = (n >= LANE_RO0) && (n < LANE_FLUX0);
+      localparam IS_FLUX = (n >= LANE_FLUX0) && (n < LANE_ACQ0);
       localparam TONES = IS_XY ? `RQC_XY_TONES : IS_FLUX ? 1 : `RQC_RO_TONES;
       localparam KIND = IS_FLUX ? 1 : (IS_XY || IS_RO) ? 0 : 2;
       localparam QUBIT_BASE = IS_XY ? `RQC_XY_TONES * n :
-                              IS_RO ? `RQC_RO_TONES * (n - `RQC_LANE_RO0) :
-                              IS_FLUX ? n - `RQC_LANE_FLUX0 :
-                                        `RQC_RO_TONES * (n - `RQC_LANE_ACQ0);
+                              IS_RO ? `RQC_RO_TONES * (n - LANE_RO0) :
+                              IS_FLUX ? n - LANE_FLUX0 :
+                                        `RQC_RO_TONES * (n - LANE_ACQ0);
       localparam [3:0] QUBIT_FIRST = QUBIT_BASE[3:0];
 
       // Queue
@@ -131,7 +142,9 @@ module rqc_timeline (
       wire                    rel_late;
       wire                    arm_room;
 
-      rqc_event_queue u_queue (
+      rqc_event_queue #(
+          .DEPTH(QUEUE_DEPTH)
+      ) u_queue (
           .clk       (clk),
           .core_rst_n(core_clear_n),
           .sync_clear(sync_clear_pulse),
@@ -253,7 +266,7 @@ module rqc_timeline (
             .win_first   (win_first[QUBIT_BASE+:TONES]),
             .win_mask    (win_mask[QUBIT_BASE*8+:TONES*8]),
             .win_credit  (win_credit[QUBIT_BASE+:TONES]),
-            .marker_valid(marker_valid[n-`RQC_LANE_ACQ0]),
+            .marker_valid(marker_valid[n-LANE_ACQ0]),
             .gap_pulse   (gap_event[n]),
             .gap_tone    (gap_tone)
         );
@@ -268,7 +281,7 @@ module rqc_timeline (
 
         if (KIND == 1) begin : g_flux
 
-          localparam CHANNEL = n - `RQC_LANE_FLUX0;
+          localparam CHANNEL = n - LANE_FLUX0;
 
           rqc_pulse_merge #(
               .TONES(1)
@@ -292,7 +305,7 @@ module rqc_timeline (
         end else begin : g_tone
 
           localparam TONE0 = IS_XY ? `RQC_XY_TONES * n :
-                                     `RQC_NUM_QUBITS + `RQC_RO_TONES * (n - `RQC_LANE_RO0);
+                                     XY_TONE_COUNT + `RQC_RO_TONES * (n - LANE_RO0);
 
           rqc_pulse_merge #(
               .TONES(TONES)
@@ -367,12 +380,12 @@ module rqc_timeline (
   ) u_counters (
       .clk     (clk),
       .rst_n   (rst_n),
-      .low_inc (late_inc),
-      .high_inc(unresolved_count),
-      .rb_req  (rb_tl_req),
-      .rb_addr (rb_addr),
-      .rb_ack  (rb_tl_ack),
-      .rb_rdata(rb_tl_rdata)
+      .low_inc  (late_inc),
+      .high_inc (unresolved_count),
+      .rb_req   (rb_tl_req),
+      .rb_addr  (rb_addr),
+      .rb_ack   (rb_tl_ack),
+      .rb_rdata (rb_tl_rdata)
   );
 
   // First late event, lowest lane first
