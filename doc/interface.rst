@@ -62,7 +62,8 @@ program would have played or that reset value. The AXI port stays up, and every
 register reads its defined value (reset values for the held units). The core
 state reads STOPPED from the first cycle after ``CORE_RESET`` is written to one.
 
-While either reset is applied every lane clock gate is held open, so a gated
+While either reset is applied every clock gate is held open, the lane gates
+and the gates of the queues, arm slots and lane counters alike, so a gated
 register sees the reset. Record credits are recomputed at the end of a core
 reset (see Records and credits).
 
@@ -91,7 +92,7 @@ Top-level ports
    * - ``test_mode``
      - in
      - 1
-     - Forces every lane clock gate open (scan and test)
+     - Forces every clock gate open (scan and test)
    * - ``s_axi_*``
      - 
      - 
@@ -792,7 +793,9 @@ and starts at its own lane position in cycle ``R + 11`` instead of ``C``.
 Either way it runs for its length, and its result and record carry the time
 at which it started. Shot markers are never late. Each late event increments the lane's late count and sets
 ERR.LATE; the first captures LATE_INFO. Whether an event is late depends only
-on the queue contents and the timebase, never on the power state.
+on the queue contents and the timebase, never on the power state. The queues
+are clock-gated while they hold nothing, and a queue that is not full still
+accepts an event in every cycle, gated or not.
 
 All arm-stage entries whose cycle is ``C`` leave together in cycle
 ``C - 10``. There each condition is decided: the event passes if it is not

@@ -18,8 +18,10 @@ state when ``core_rst_n`` is low and its kept state only when ``rst_n`` is low.
 Lane datapaths run on gated clocks from the power manager, ``lane_clk[n]``
 for lane ``n``. The clock gate passes the rising edge that ends cycle ``c`` when
 the lane enable is high in cycle ``c``, so a request presented in cycle ``c``
-must raise the enable in that cycle. Phase accumulators, arm stages and the
-units outside the lanes run on ``clk``.
+must raise the enable in that cycle. Phase accumulators and the units
+outside the lanes run on ``clk``. The timeline and the power manager also gate
+their own large register arrays, as the power manager section describes.
+``test_mode`` opens every gate.
 
 Register bus
 ------------
@@ -365,15 +367,17 @@ Timeline
 
 The timeline holds the timebase, SYNC, the 24 queues and the 24 arm stages.
 The arm stages decide conditions in cycle ``C - 10`` and present merged events
-to the lanes in cycle ``C - 8`` from registers on ``clk``.
+to the lanes in cycle ``C - 8`` from registers on ``clk``. Queue storage, arm
+slots and the lane counters sit behind clock gates of their own (see Power
+manager).
 
 .. list-table::
    :header-rows: 1
 
    * - Group
      - Signals
-   * - Resets
-     - ``rst_n``, ``core_rst_n``
+   * - Resets and test
+     - ``rst_n``, ``core_rst_n``, ``test_mode``
    * - Queues
      - in ``s_q_valid``, ``s_q_entry``; out ``s_q_ready``
    * - Time
@@ -905,7 +909,7 @@ boundaries.
 Power manager
 -------------
 
-``rqc_power`` holds the 24 ``rqc_clock_gate`` instances. Lane ``n`` is enabled
+``rqc_power`` holds the 24 lane clock gates. Lane ``n`` is enabled
 when ``lane_wake[n]``, ``lane_busy[n]``, a lane memory request for it (in the
 request cycle and the two after it), either reset, ``copy_busy`` (flux lanes),
 ``gate_force`` or ``test_mode`` is high. The enable is an OR of registered
@@ -939,3 +943,63 @@ which lane ``n``'s gate passes the clock (``lane_en[n]`` or ``test_mode``),
 and its high word the cycles with ``lane_start[n]``. Both are reset by
 ``rst_n`` alone. The register bus acknowledges one cycle after the request and
 ignores writes.
+
+Gates outside the lanes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The datapath flops of the requirements' activity target are those of tone
+synthesis, flux and readout, and the lane gates above cover them. The event
+queues are not datapath, but they hold about a third of the design's
+registers (24 queues of 32 entries of 128 bits), so we gate them anyway, and
+with them the arm slots and the lane counters. Each gate is an
+``rqc_clock_gate`` instance inside the unit that owns the registers, and each
+opens during either reset so that synchronous resets reach the registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Registers behind it
+     - Enable
+   * - Queue storage, one per queue
+     - the RAM with its read register, the head entry
+     - ``s_valid``, or any entry held (RAM, fetch or head), or reset
+   * - Arm slots, one per arm stage
+     - slot countdown, class, tones, condition, position and payload, the
+       age matrix, the decided group
+     - an entry accepted from the queue, or any slot valid, or a decided
+       group still presented, or reset
+   * - Lane counters, one per lane in the timeline and in the power manager
+     - the two 32-bit counters of the lane
+     - an increment of either counter, or ``rst_n`` low
+
+The enable includes ``s_valid`` itself, so a queue takes a write in every
+cycle in which ``s_q_ready`` is high, even from a shut gate. What stays on
+``clk`` is small: the timebase, the queue pointers, counts and valid flags,
+the release measures and the last released time, the slot valid bits, the
+merge registers, the lane flags and the status and error registers.
+
+The gates are proved like the lane gates. The proof in ``formal/`` (queue
+storage, arm slots and lane counters) shows that every register behind a
+shut gate would have kept its value anyway, and the gate proof shows that the
+cell passes exactly the edges its enable asks for. Bound checkers repeat the
+properties in every simulation that includes them.
+
+The table counts the flip-flop bits of the full-size timeline by their clock.
+We counted them with Yosys after ``proc``, ``flatten`` and ``memory_map``,
+with the clock-gate cell left as a black box. No make target runs this count.
+Most of the flops left on ``clk`` are the pulse and phase merge registers of
+the tone lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flops of ``rqc_timeline``
+     - Before gating
+     - After gating
+   * - On ``clk``
+     - 142,512
+     - 8,280
+   * - Behind a gate
+     - 0
+     - 133,888

@@ -16,6 +16,8 @@ smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS ICGx1_ASAP7_75t_R.v rqc_clock_gate.v rqc_lane_counters.v rqc_power.v rqc_power_formal.sv --top rqc_power_formal
+# The lane counters are outside this proof and have gates of their own
+blackbox rqc_lane_counters*
 prep -top rqc_power_formal
 
 [files]

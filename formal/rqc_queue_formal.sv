@@ -4,6 +4,7 @@
 module rqc_queue_formal (
     input logic                    clk,
     input logic                    core_rst_n,
+    input logic                    test_mode,
     input logic                    sync_clear,
     input logic                    s_valid,
     input logic [`RQC_ENTRY_W-1:0] s_entry,
@@ -31,6 +32,7 @@ module rqc_queue_formal (
   rqc_event_queue dut (
       .clk       (clk),
       .core_rst_n(core_rst_n),
+      .test_mode (test_mode),
       .sync_clear(sync_clear),
       .s_valid   (s_valid),
       .s_entry   (s_entry),

@@ -6,7 +6,8 @@
 // C - 10. There every due slot leaves at once and its condition is decided
 // against the result registers. An age matrix over the slots lets us register
 // the leaving group packed in queue order, so the merge stage finds the last
-// pulse of a tone by position alone.
+// pulse of a tone by position alone. Slots and group run on a clock that is
+// gated while the stage is empty.
 module rqc_arm_stage #(
     parameter TONES      = 4,
     parameter KIND       = 0,
@@ -14,6 +15,7 @@ module rqc_arm_stage #(
 ) (
     input  wire                                        clk,
     input  wire                                        core_rst_n,
+    input  wire                                        test_mode,
     input  wire                                        rel_valid,
     input  wire [                  `RQC_PAYLOAD_W-1:0] rel_payload,
     input  wire [                                 1:0] rel_pos,
@@ -245,20 +247,40 @@ module rqc_arm_stage #(
     end
   end
 
+  // Slot clock
+  // Slots and the decided group change only while the stage takes, holds or
+  // presents an event, and in reset. The valid bits stay on clk because they
+  // open the gate.
+  wire slots_en = accept | (|slot_valid_reg) | (|grp_class) | ~core_rst_n;
+  wire slots_clk;
+
+  rqc_clock_gate u_slots_gate (
+      .clk    (clk),
+      .en     (slots_en),
+      .test_en(test_mode),
+      .gclk   (slots_clk)
+  );
+
   // Slot update
   wire [SLOTS-1:0] valid_next = (slot_valid_reg & ~leave) | (free_onehot & {SLOTS{accept}});
 
-  integer k;
   always @(posedge clk) begin
     if (!core_rst_n) begin
       slot_valid_reg <= {SLOTS{1'b0}};
+    end else begin
+      slot_valid_reg <= valid_next;
+    end
+  end
+
+  integer k;
+  always @(posedge slots_clk) begin
+    if (!core_rst_n) begin
       for (k = 0; k < SLOTS; k = k + 1) begin
         slot_wait_reg[k]  <= 4'd0;
         slot_class_reg[k] <= `RQC_TL_CLASS_NONE;
         older_reg[k]      <= {SLOTS{1'b0}};
       end
     end else begin
-      slot_valid_reg <= valid_next;
       for (k = 0; k < SLOTS; k = k + 1) begin
         if (accept && free_onehot[k]) begin
           slot_wait_reg[k]  <= rel_wait;
@@ -277,7 +299,7 @@ module rqc_arm_stage #(
   end
 
   // Slot data, qualified by the valid bit
-  always @(posedge clk) begin
+  always @(posedge slots_clk) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (accept && free_onehot[k]) begin
         slot_tones_reg[k]   <= rel_tones[TONES-1:0];
@@ -289,7 +311,7 @@ module rqc_arm_stage #(
   end
 
   // Decided group, seen by the merge stage in cycle C - 9
-  always @(posedge clk) begin
+  always @(posedge slots_clk) begin
     if (!core_rst_n) begin
       grp_class            <= {SLOTS * CLASS_W{1'b0}};
       grp_pass             <= {SLOTS * TONES{1'b0}};
@@ -305,7 +327,7 @@ module rqc_arm_stage #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge slots_clk) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (|group_sel[k]) begin
         grp_pos[k*2+:2]                     <= group_pos[k];

@@ -7,11 +7,14 @@
 // head's distance to its cycle C from the absolute time, clamped to a few
 // bits, and release it into the arm stage once it is at most 20 cycles ahead.
 // At release we judge lateness and hand on how long it waits before leaving.
+// The RAM and head payload sit on a clock that is gated while the queue is
+// empty and takes no write.
 module rqc_event_queue #(
     parameter DEPTH = `RQC_QUEUE_DEPTH
 ) (
     input  wire                    clk,
     input  wire                    core_rst_n,
+    input  wire                    test_mode,
     input  wire                    sync_clear,
     input  wire                    s_valid,
     input  wire [`RQC_ENTRY_W-1:0] s_entry,
@@ -73,12 +76,25 @@ module rqc_event_queue #(
   wire [COUNT_W-1:0] occupancy_next = occupancy_reg + {{PTR_W{1'b0}}, s_valid} -
                                       {{PTR_W{1'b0}}, release_head};
 
+  // Storage clock
+  // The RAM and the head payload change only while the queue holds or takes
+  // an entry. The gate also opens in reset, like every other gate.
+  wire storage_en = s_valid | (occupancy_reg != {COUNT_W{1'b0}}) | ~core_rst_n;
+  wire storage_clk;
+
+  rqc_clock_gate u_storage_gate (
+      .clk    (clk),
+      .en     (storage_en),
+      .test_en(test_mode),
+      .gclk   (storage_clk)
+  );
+
   // Storage
   rqc_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(`RQC_ENTRY_W)
   ) u_ram (
-      .clk    (clk),
+      .clk    (storage_clk),
       .rd_en  (ram_read),
       .rd_addr(rd_ptr_reg),
       .rd_data(fetch_entry),
@@ -173,7 +189,7 @@ module rqc_event_queue #(
   end
 
   // Head payload is data and needs no reset
-  always @(posedge clk) begin
+  always @(posedge storage_clk) begin
     if (head_load) begin
       head_entry_reg <= fetch_entry;
     end

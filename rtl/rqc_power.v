@@ -111,14 +111,15 @@ module rqc_power (
       .INC_W(1),
       .BASE (`RQC_CSR_ACTIVITY)
   ) u_counters (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .low_inc (enable | {LANES{test_mode}}),
-      .high_inc(lane_start),
-      .rb_req  (rb_pwr_req),
-      .rb_addr (rb_addr),
-      .rb_ack  (rb_pwr_ack),
-      .rb_rdata(rb_pwr_rdata)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .low_inc  (enable | {LANES{test_mode}}),
+      .high_inc (lane_start),
+      .rb_req   (rb_pwr_req),
+      .rb_addr  (rb_addr),
+      .rb_ack   (rb_pwr_ack),
+      .rb_rdata (rb_pwr_rdata)
   );
 
 endmodule

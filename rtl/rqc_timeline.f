@@ -1,4 +1,5 @@
 rtl/rqc_ram_1r1w.v
+rtl/rqc_clock_gate.v
 rtl/rqc_timebase.v
 rtl/rqc_event_queue.v
 rtl/rqc_arm_stage.v

@@ -18,6 +18,7 @@ module rqc_timeline #(
     input  wire                                                                clk,
     input  wire                                                                rst_n,
     input  wire                                                                core_rst_n,
+    input  wire                                                                test_mode,
     // Queues
     input  wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] s_q_valid,
     input  wire [(XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)*`RQC_ENTRY_W-1:0] s_q_entry,
@@ -147,6 +148,7 @@ module rqc_timeline #(
       ) u_queue (
           .clk       (clk),
           .core_rst_n(core_clear_n),
+          .test_mode (test_mode),
           .sync_clear(sync_clear_pulse),
           .s_valid   (s_q_valid[n]),
           .s_entry   (s_q_entry[n*`RQC_ENTRY_W+:`RQC_ENTRY_W]),
@@ -178,6 +180,7 @@ module rqc_timeline #(
       ) u_arm (
           .clk                 (clk),
           .core_rst_n          (core_clear_n),
+          .test_mode           (test_mode),
           .rel_valid           (rel_valid),
           .rel_payload         (rel_entry[`RQC_PAYLOAD_W-1:0]),
           .rel_pos             (rel_entry[TIME_LSB+1:TIME_LSB]),
@@ -378,8 +381,9 @@ module rqc_timeline #(
       .INC_W(4),
       .BASE (`RQC_CSR_LANE_CNT)
   ) u_counters (
-      .clk     (clk),
-      .rst_n   (rst_n),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
       .low_inc  (late_inc),
       .high_inc (unresolved_count),
       .rb_req   (rb_tl_req),

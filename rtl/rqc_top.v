@@ -456,6 +456,7 @@ module rqc_top #(
       .clk             (clk),
       .rst_n           (rst_n),
       .core_rst_n      (core_rst_n),
+      .test_mode       (test_mode),
       .s_q_valid       (q_valid),
       .s_q_entry       (q_entry),
       .s_q_ready       (q_ready),

@@ -1,7 +1,7 @@
 """Timeline unit tests: queues, release, late rule, arm stages, merge, SYNC and status."""
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from rqc_model.issue import LANE_ACQ0, LANE_FLUX0, LANE_RO0, NUM_LANES, lane_kind
 from rqc_model.timeline import Timeline
@@ -555,3 +555,52 @@ async def test_late_info_clear(dut):
     env.queue(pulse(20, 4 * now, 1))
     await env.run(20)
     assert int(dut.late_info.value.to_unsigned()) == (20 << 48 | 4 * now)
+
+
+def gate_enables(dut):
+    """Queue storage and arm slot gate enables of every lane, as two bit masks."""
+    storage = 0
+    slots = 0
+    for lane in range(NUM_LANES):
+        block = dut.g_lane[lane]
+        storage |= int(block.u_queue.storage_en.value) << lane
+        slots |= int(block.u_arm.slots_en.value) << lane
+    return storage, slots
+
+
+async def watch_gates(dut, seen):
+    """Record the gate enables of each cycle in the middle of the cycle."""
+    while True:
+        await FallingEdge(dut.clk)
+        seen[int(dut.timebase.value.to_unsigned()) >> 2] = gate_enables(dut)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_gates_follow_entries(dut):
+    """Queue and slot gates open only while their lane holds or takes an entry.
+
+    One pulse on XY line 2 with cycle C is written in cycle W well ahead, so
+    it is released in C - 20 and leaves the arm stage in C - 10. Its queue
+    gate is open from W to C - 20 and its slot gate from C - 20 to C - 9,
+    because the decided group is held one cycle more. Every other gate stays
+    shut, and all of them are shut while the timeline is idle.
+    """
+    env = await new_env(dut)
+    seen = {}
+    cocotb.start_soon(watch_gates(dut, seen))
+    await env.run(20)
+    write = env.cycle + 1
+    target = write + 60
+    env.queue(pulse(2, 4 * target + 1, 1), write)
+    await env.run(90)
+    env.check_clean()
+
+    cycles = sorted(seen)
+    idle = [cycle for cycle in cycles if cycle < write and seen[cycle] != (0, 0)]
+    assert len(cycles) > 100 and not idle, f"gate open in an idle timeline in cycles {idle}"
+    others = [cycle for cycle in cycles if (seen[cycle][0] | seen[cycle][1]) & ~(1 << 2)]
+    assert not others, f"gate of another lane open in cycles {others}"
+    open_storage = [cycle for cycle in cycles if seen[cycle][0]]
+    open_slots = [cycle for cycle in cycles if seen[cycle][1]]
+    assert open_storage == list(range(write, target - 20 + 1)), f"queue gate open in {open_storage}"
+    assert open_slots == list(range(target - 20, target - 9 + 1)), f"slot gate open in {open_slots}"

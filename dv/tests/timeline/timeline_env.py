@@ -79,6 +79,7 @@ class TimelineEnv:
         clock.start()
         dut.rst_n.value = 0
         dut.core_rst_n.value = 0
+        dut.test_mode.value = 0
         dut.s_q_valid.value = 0
         dut.s_q_entry.value = 0
         dut.sync_in.value = 0

@@ -1,0 +1,68 @@
+// Concurrent twins of the gate proof's properties for one event queue
+module rqc_queue_gate_twin (
+    input logic         clk,
+    input logic         core_rst_n,
+    input logic         test_mode,
+    input logic         s_valid,
+    input logic         ram_read,
+    input logic         head_load,
+    input logic         storage_en,
+    input logic         storage_clk,
+    input logic [127:0] fetch_entry,
+    input logic [127:0] head_entry_reg
+);
+
+  // Edges of the gated clock, and whether the gate passed the last one
+  logic seen_reset;
+  logic checking;
+  logic pass_before;
+
+  rqc_gated_clock_chk u_edges (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .gclk      (storage_clk),
+      .pass      (storage_en | test_mode),
+      .seen_reset(seen_reset),
+      .passed    (pass_before),
+      .checking  (checking)
+  );
+
+  a_queue_write :
+  assert property (@(posedge clk) disable iff (!seen_reset) s_valid |-> storage_en)
+  else $error("queue write with its storage gate shut");
+
+  a_queue_read :
+  assert property (@(posedge clk) disable iff (!seen_reset) ram_read |-> storage_en)
+  else $error("queue RAM read with its storage gate shut");
+
+  a_queue_head :
+  assert property (@(posedge clk) disable iff (!seen_reset) head_load |-> storage_en)
+  else $error("queue head load with its storage gate shut");
+
+  a_queue_reset :
+  assert property (@(posedge clk) disable iff (!seen_reset) !core_rst_n |-> storage_en)
+  else $error("queue storage gate shut in reset");
+
+  a_queue_held :
+  assert property (@(posedge clk) disable iff (!checking) !pass_before |-> $stable(
+      fetch_entry
+  ) && $stable(
+      head_entry_reg
+  ))
+  else $error("queue storage changed behind a shut gate");
+
+
+endmodule
+
+bind rqc_event_queue rqc_queue_gate_twin u_queue_gate_twin (
+    .clk           (clk),
+    .core_rst_n    (core_rst_n),
+    .test_mode     (test_mode),
+    .s_valid       (s_valid),
+    .ram_read      (ram_read),
+    .head_load     (head_load),
+    .storage_en    (storage_en),
+    .storage_clk   (storage_clk),
+    .fetch_entry   (fetch_entry),
+    .head_entry_reg(head_entry_reg)
+);
