@@ -1,11 +1,13 @@
 """Shot statistics of the results unit: shot bits, excited counts, histogram, IQ sums and snapshots.
 
 The model is stepped once a cycle with that cycle's window reports and markers.
-It cannot know in which cycle the block chooses a snapshot boundary, so a
-snapshot is computed for the boundary the block reports (END) and the cycle of
-the request, and the caller checks that boundary against the rule.
+Every report names the feedline shot it belongs to in line order, so the cycle
+it reports in does not matter. The cycle in which the block chooses a snapshot
+boundary is not fixed to the cycle, so the caller asks for the boundary of a
+given choice cycle and compares it with END.
 """
 
+from bisect import bisect_right
 from dataclasses import dataclass, field
 
 QUBITS = 16
@@ -14,6 +16,7 @@ LINES = 2
 HIST_BINS = 1024
 HIST_QUBITS = 10
 LAG_DEPTH = 16
+SWEEP_CYCLES = 512
 COUNT_MASK = (1 << 32) - 1
 SUM_MASK = (1 << 64) - 1
 
@@ -35,13 +38,20 @@ def hist_cfg_word(select, count):
 
 @dataclass
 class Report:
-    """One window report of one readout tone."""
+    """One window report of one readout tone.
+
+    shot is the feedline shot of the window in line order: the number of
+    markers queued before it on its acquisition queue. None takes the shot
+    still open on the feedline at the start of the cycle, which a marker in
+    the same cycle closes.
+    """
 
     bit: int = 0
     late: int = 0
     gap: int = 0
     i: int = 0
     q: int = 0
+    shot: int = None
 
 
 @dataclass
@@ -59,6 +69,15 @@ class Snapshot:
         return self.bins.get(number, 0)
 
 
+@dataclass(frozen=True)
+class State:
+    """What the boundary rule looks at, from the end of one cycle on."""
+
+    counts: tuple
+    drained: bool
+    open_reported: tuple
+
+
 class Stats:
     """Statistics as the interface specification's Accumulation section gives them."""
 
@@ -70,17 +89,16 @@ class Stats:
         self.cycle = 0
         self.select = [0] * HIST_QUBITS
         self.count = 0
-        self.open_bits = [0] * LINES
         self.line_count = [0] * LINES
         self.line_bits = [{} for _ in range(LINES)]
+        self.open_reported = [False] * LINES
         self.closed = []  # (bits, bin) per closed shot, by shot number
         self.lost_on = [set() for _ in range(LINES)]
-        # per feedline: (cycle, tone, i, q) of every summed window, and
-        # (cycle, count after the marker) of every marker
-        self.window_log = [[] for _ in range(LINES)]
-        self.marker_log = [[] for _ in range(LINES)]
+        self.window_log = []  # (cycle, qubit, shot, i, q) of every summed window
+        self.history_cycles = []
+        self.history = []
         self.last_end = 0
-        self.last_cut = [0] * LINES
+        self._record(False)
 
     def configure(self, select, count):
         self.select = list(select) + [0] * (HIST_QUBITS - len(select))
@@ -89,6 +107,10 @@ class Stats:
     @property
     def shot_count(self):
         return min(self.line_count)
+
+    @property
+    def open_bits(self):
+        return [self.line_bits[line].get(self.line_count[line], 0) for line in range(LINES)]
 
     @property
     def lost(self):
@@ -104,26 +126,52 @@ class Stats:
         behind_lost = any(shot in self.lost_on[line] for shot in waiting)
         return held >= LAG_DEPTH or behind_lost
 
-    def step(self, reports=None, markers=()):
-        """One cycle: reports {qubit: Report}, markers the feedlines whose marker passes."""
+    def _record(self, drained):
+        state = State(tuple(self.line_count), bool(drained), tuple(self.open_reported))
+        if self.history and self.history[-1] == state:
+            return
+        if self.history_cycles and self.history_cycles[-1] == self.cycle:
+            self.history[-1] = state
+            return
+        self.history_cycles.append(self.cycle)
+        self.history.append(state)
+
+    def state_at(self, cycle):
+        """Boundary-rule state at the end of cycle."""
+        index = bisect_right(self.history_cycles, cycle) - 1
+        return self.history[max(index, 0)]
+
+    def step(self, reports=None, markers=(), drained=False):
+        """One cycle.
+
+        reports is {qubit: Report}, markers the feedlines whose marker passes,
+        and drained tells that the core is STOPPED or HALTED and the timeline
+        is drained (STATUS.DRAINED) in this cycle.
+        """
         reports = reports or {}
+        for qubit, report in reports.items():
+            line, tone = divmod(qubit, TONES)
+            shot = self.line_count[line] if report.shot is None else report.shot
+            if shot < len(self.closed):
+                raise AssertionError(f"qubit {qubit} reports for shot {shot}, which is already counted")
+            bits = self.line_bits[line].get(shot, 0)
+            self.line_bits[line][shot] = bits & ~(1 << tone) | report.bit << tone
+            if not report.late and not report.gap:
+                self.window_log.append((self.cycle, qubit, shot, report.i, report.q))
         for line in markers:
             shot = self.line_count[line]
             if self._loses(line):
                 self.lost_on[line].add(shot)
-            self.line_bits[line][shot] = self.open_bits[line]
-            self.open_bits[line] = 0
             self.line_count[line] += 1
-            self.marker_log[line].append((self.cycle, self.line_count[line]))
-        for qubit, report in reports.items():
-            line, tone = divmod(qubit, TONES)
-            self.open_bits[line] = self.open_bits[line] & ~(1 << tone) | report.bit << tone
-            if not report.late and not report.gap:
-                self.window_log[line].append((self.cycle, qubit, report.i, report.q))
         while len(self.closed) < self.shot_count:
             shot = len(self.closed)
-            bits = self.line_bits[0][shot] | self.line_bits[1][shot] << TONES
+            bits = self.line_bits[0].pop(shot, 0) | self.line_bits[1].pop(shot, 0) << TONES
             self.closed.append((bits, hist_bin(bits, self.select, self.count)))
+
+        # a window of a shot still open on its feedline has reported
+        for line in range(LINES):
+            self.open_reported[line] = any(shot >= self.line_count[line] for shot in self.line_bits[line])
+        self._record(drained)
         self.cycle += 1
 
     def core_reset(self):
@@ -133,33 +181,42 @@ class Stats:
             for shot in [s for s in self.line_bits[line] if s >= kept]:
                 del self.line_bits[line][shot]
             self.line_count[line] = kept
-            self.open_bits[line] = 0
+            self.open_reported[line] = False
             self.lost_on[line] = {shot for shot in self.lost_on[line] if shot < kept}
 
-    def cut(self, line, request_cycle, end):
-        """Cycle from which the feedline's windows belong after boundary end."""
-        count_before = 0
-        for cycle, count in self.marker_log[line]:
-            if cycle < request_cycle:
-                count_before = count
-        if count_before == end:
-            return request_cycle
-        for cycle, count in self.marker_log[line]:
-            if cycle >= request_cycle and count == end:
-                return cycle
-        raise AssertionError(f"feedline {line} never passed marker {end} after cycle {request_cycle}")
+    def boundary(self, choice_cycle):
+        """(END, completion cycle) for a boundary chosen in choice_cycle.
+
+        The completion cycle is None while the snapshot still waits. With the
+        core STOPPED or HALTED and the timeline drained, and both feedlines at
+        N markers, the boundary becomes N, when chosen or while it waits.
+        """
+        state = self.state_at(choice_cycle)
+        low, high = min(state.counts), max(state.counts)
+        if low == high and (state.drained or not any(state.open_reported)):
+            end = high
+        else:
+            end = high + 2
+        start = bisect_right(self.history_cycles, choice_cycle) - 1
+        for index in range(max(start, 0), len(self.history)):
+            cycle = max(self.history_cycles[index], choice_cycle)
+            state = self.history[index]
+            if min(state.counts) >= end:
+                return end, cycle
+            if state.drained and min(state.counts) == max(state.counts):
+                return min(state.counts), cycle
+        return end, None
 
     def boundary_ok(self, request_cycle, end):
         """END is no earlier than the shots either feedline had closed at the request."""
-        before = [0] * LINES
-        for line in range(LINES):
-            for cycle, count in self.marker_log[line]:
-                if cycle < request_cycle:
-                    before[line] = count
+        before = self.state_at(request_cycle - 1).counts if request_cycle else (0,) * LINES
         return end >= max(before)
 
     def snapshot(self, request_cycle, end, discard=False):
-        """Expected snapshot for a request made in request_cycle that reported END = end."""
+        """Expected snapshot for a request made in request_cycle that reported END = end.
+
+        A window belongs to the snapshot that holds its shot, lost or not.
+        """
         expected = Snapshot(end & COUNT_MASK)
         for shot in range(self.last_end, end):
             if shot in self.lost:
@@ -170,14 +227,12 @@ class Stats:
             expected.bins[number] = expected.bins.get(number, 0) + 1
             for qubit in range(QUBITS):
                 expected.excited[qubit] += bits >> qubit & 1
-        for line in range(LINES):
-            cut = self.cut(line, request_cycle, end)
-            for cycle, qubit, i, q in self.window_log[line]:
-                if self.last_cut[line] <= cycle < cut:
-                    expected.sum_i[qubit] = (expected.sum_i[qubit] + i) & SUM_MASK
-                    expected.sum_q[qubit] = (expected.sum_q[qubit] + q) & SUM_MASK
-                    expected.windows[qubit] += 1
-            self.last_cut[line] = cut
+        for _, qubit, shot, i, q in self.window_log:
+            if self.last_end <= shot < end:
+                expected.sum_i[qubit] = (expected.sum_i[qubit] + i) & SUM_MASK
+                expected.sum_q[qubit] = (expected.sum_q[qubit] + q) & SUM_MASK
+                expected.windows[qubit] += 1
+        self.window_log = [entry for entry in self.window_log if entry[2] >= end]
         self.last_end = end
         expected.counted &= COUNT_MASK
         expected.lost &= COUNT_MASK

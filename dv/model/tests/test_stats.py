@@ -10,28 +10,64 @@ def test_bin_example_of_the_specification():
     assert hist_cfg_word(select, 2) == 2 << 40 | 9 << 4 | 3
 
 
-def test_window_in_marker_cycle_belongs_to_next_shot():
+def test_window_belongs_to_shot_of_line_order():
     stats = Stats()
     stats.step({0: Report(bit=1)})
     stats.step({0: Report(bit=0), 8: Report(bit=1)}, (0, 1))
+    stats.step({1: Report(bit=1, shot=1)}, (0, 1))
+    stats.step({9: Report(bit=1, shot=2)})
     stats.step({}, (0, 1))
-    assert [bits for bits, _ in stats.closed] == [1, 1 << 8]
+    assert [bits for bits, _ in stats.closed] == [1 << 8, 1 << 1, 1 << 9]
 
 
-def test_snapshot_intervals_and_cuts():
+def test_late_report_still_counts_in_its_shot():
+    stats = Stats()
+    stats.step({}, (0,))
+    stats.step({0: Report(bit=1, shot=0)})
+    stats.step({}, (1,))
+    assert [bits for bits, _ in stats.closed] == [1]
+
+
+def test_snapshot_intervals_by_shot():
     stats = Stats()
     stats.configure([0, 8], 2)
     stats.step({0: Report(bit=1, i=10, q=-1)})
     stats.step({}, (0, 1))
     stats.step({8: Report(bit=1, i=5)})
     request = stats.cycle
-    stats.step({0: Report(i=7)}, (0, 1))
+    stats.step({0: Report(i=7, shot=2)}, (0, 1))
     stats.step({}, (0, 1))
     first = stats.snapshot(request, 2)
     assert (first.counted, first.bins, first.excited[0], first.excited[8]) == (2, {1: 1, 2: 1}, 1, 1)
     assert first.sum_i[0] == 10 and first.sum_i[8] == 5 and first.windows[0] == 1
     second = stats.snapshot(stats.cycle, 3)
     assert second.counted == 1 and second.sum_i[0] == 7 and second.bins == {0: 1}
+
+
+def test_boundary_while_running():
+    stats = Stats()
+    stats.step({}, (0, 1))
+    assert stats.boundary(0) == (1, 0)
+    stats.step({3: Report(bit=1)})
+    assert stats.boundary(1) == (3, None)
+    stats.step({}, (0,))
+    stats.step({}, (0, 1))
+    stats.step({}, (1,))
+    assert stats.boundary(1) == (3, 4)
+    assert stats.boundary(3) == (5, None)
+
+
+def test_boundary_of_a_drained_block():
+    stats = Stats()
+    stats.step({}, (0, 1))
+    stats.step({3: Report(bit=1)})
+    stats.step({}, (0, 1))
+    stats.step({11: Report(bit=1)})
+    stats.step(drained=True)
+    assert stats.boundary(1) == (2, 4)
+    assert stats.boundary(4) == (2, 4)
+    stats.step({}, (0, 1))
+    assert stats.boundary(3) == (2, 4)
 
 
 def test_lag_limit_loses_shots_beyond_sixteen():
