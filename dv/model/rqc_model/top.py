@@ -8,9 +8,12 @@ from .device import drive_area
 from .isa import Core, HALT_ILLEGAL, HALT_SPAD
 from .issue import (
     EV_MARKER,
+    EV_WINDOW,
+    LANE_ACQ0,
     LANE_FLUX0,
     Issue,
     RECORD_DEPTH,
+    mask_bits,
 )
 from .timeline import MIN_LEAD, REBASE_LEAD, RELEASE_LEAD, Timeline
 
@@ -228,7 +231,8 @@ class TopModel:
         self.pulses = []
         self.windows = []
         self.window_queue = [deque() for _ in range(NUM_QUBITS)]
-        self.markers_presented = [0, 0]
+        self.markers_written = [0, 0]
+        self.window_shots = [deque() for _ in range(NUM_QUBITS)]
         self.tight = []
         self.uncertain = []
         self.idle_cycles = 0
@@ -324,9 +328,19 @@ class TopModel:
                 self.last_write = cycle
                 for event in step.events:
                     self.timeline.write(cycle, event)
+                    self._count_shots(event)
                     release = max(cycle + 1, event.cycle - RELEASE_LEAD)
                     if event.type != EV_MARKER and event.cycle - MIN_LEAD - TIGHT_MARGIN < release <= event.cycle - MIN_LEAD:
                         self.tight.append((cycle, event))
+
+    def _count_shots(self, event):
+        """A window belongs to the shot of the next marker written to its queue, whatever its time."""
+        if event.type == EV_MARKER:
+            self.markers_written[event.lane - LANE_ACQ0] += 1
+        elif event.type == EV_WINDOW:
+            line = event.lane - LANE_ACQ0
+            for tone in mask_bits(event.tones):
+                self.window_shots[8 * line + tone].append(self.markers_written[line])
 
     def _shot(self, issue, boundary):
         now = self.last_write if self.last_write is not None else self.cycle
@@ -380,12 +394,10 @@ class TopModel:
                 windows[qubit - 8 * line] = dsp.WindowEvent(
                     window.pos, window.len_m1, window.wstart, bool(window.late), bool(window.gap), bool(window.first), window.mask, bool(window.credit)
                 )
-                self.window_queue[qubit].append((window, self.markers_presented[line]))
+                self.window_queue[qubit].append((window, self.window_shots[qubit].popleft()))
                 if window.first:
                     self.windows.append((cycle, window))
             marker = line in inputs.markers
-            if marker:
-                self.markers_presented[line] += 1
             adc = self.adc(cycle, line) if self.adc else [(0, 0)] * 4
             results = self.feedlines[line].step(adc, self.ro_lines[line].acc, self.ro_lines[line].freq, 4 * cycle, windows, marker)
             self._results(line, results)
