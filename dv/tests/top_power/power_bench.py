@@ -1,0 +1,162 @@
+"""Power tests at the top: flop table, activity counters and identical bring-ups."""
+
+import csv
+import sys
+from pathlib import Path
+
+TESTS = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(TESTS / "top"))
+sys.path.insert(0, str(TESTS / "top_review"))
+
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge  # noqa: E402
+
+import host as hostlib  # noqa: E402
+import programs  # noqa: E402
+from bridge import DeviceBridge  # noqa: E402
+from test_top_review import EPOCH, OPCODES, Block, opcode_table, review_setup  # noqa: E402
+from rqc_model import asm  # noqa: E402
+from rqc_model.asm import OpEntry  # noqa: E402
+
+FLOP_TABLE = TESTS / "cases" / "flop_domains.csv"
+LANES = 24
+XY_LANES = range(4)
+
+# Opcodes of the power programs, on top of the review ones
+POWER_OPCODES = dict(OPCODES, X90F=0x40, FLUX=0x41, Z90=0x42)
+X90_START = 0
+DRIVE_LENGTH = 24
+
+
+def power_table():
+    table = opcode_table()
+    drive = dict(xy_pulse_en=1, xy_len=DRIVE_LENGTH, xy_amp=0xC000)
+    table[POWER_OPCODES["X90F"]] = OpEntry(xy_start=X90_START, xy_flat=40, **drive)
+    table[POWER_OPCODES["FLUX"]] = OpEntry(flux_en=1, flux_len=16, flux_amp=0x6000, flux_flat=12)
+    table[POWER_OPCODES["Z90"]] = OpEntry(xy_phase_en=1, xy_phase=0x4000)
+    return table
+
+
+def power_setup(program):
+    setup = review_setup("HALT\n", xy_tones=range(16), ro_qubits=range(16), weight_qubits=range(16),
+                         flux_channels=range(16))
+    setup.program = asm.assemble(program, POWER_OPCODES)
+    setup.opcode_table = power_table()
+    for tone in range(16):
+        setup.calibration.tone_amp[tone] = 0x4000
+    return setup
+
+
+def read_flop_table():
+    """{domain: (lane or None, datapath flops, all flops)} from the generated table.
+
+    Domain "free" is the free-running clock. A missing or unreadable table
+    raises, so a test that needs it fails.
+    """
+    if not FLOP_TABLE.is_file():
+        raise AssertionError(f"no flop table {FLOP_TABLE.name}; run make flop-domains")
+    domains = {}
+    with FLOP_TABLE.open() as handle:
+        rows = csv.DictReader(line for line in handle if not line.startswith("#"))
+        for row in rows:
+            lane = row["lane"].strip()
+            domains[row["domain"]] = (int(lane) if lane else None, int(row["datapath"]), int(row["all"]))
+    if "free" not in domains or len(domains) < 2:
+        raise AssertionError(f"flop table {FLOP_TABLE.name} has no free-running or no gated domain")
+    return domains
+
+
+def check_placement(block, expected):
+    for kind, where in expected.uncertain:
+        if kind == "queue full, issue stalls":
+            block.log.info(f"queue full in the model, issue stalls: {where}")
+        else:
+            block.faults.add(f"the model cannot place these events exactly: {kind} at {where}")
+
+
+async def activity(host):
+    """ACTIVITY[0..23] as (enabled cycles, pulses and windows started)."""
+    data = await host.read(hostlib.CSR + hostlib.ACTIVITY, 8 * LANES)
+    words = [int.from_bytes(data[8 * lane : 8 * lane + 8], "little") for lane in range(LANES)]
+    return [word & 0xFFFFFFFF for word in words], [word >> 32 for word in words]
+
+
+class PowerBlock(Block):
+    """The block with every opcode of the power programs loaded and CTRL written with GATE_FORCE as chosen."""
+
+    def __init__(self, dut, force=False):
+        super().__init__(dut)
+        self.force = force
+
+    @property
+    def ctrl_level(self):
+        return hostlib.CTRL_GATE_FORCE if self.force else 0
+
+    async def load(self, setup, weights=64):
+        await super().load(setup, weights)
+        for name in ("X90F", "FLUX", "Z90"):
+            opcode = POWER_OPCODES[name]
+            await self.host.write(hostlib.OPTABLE + 32 * opcode, setup.opcode_table[opcode].to_bytes())
+
+    async def ctrl(self, bits):
+        await self.host.set_csr(hostlib.CTRL, bits | self.ctrl_level)
+
+    async def commit(self):
+        busy = hostlib.STATUS_COMMIT_PENDING | hostlib.STATUS_COPY_BUSY
+        await self.ctrl(hostlib.CTRL_COMMIT)
+        await self.host.wait_status(lambda status: not status & busy, "the commit")
+
+    async def bring_up(self, setup, bridge=True, restart=False):
+        """Reset, load, commit and SYNC with the same host traffic whatever ``force`` is."""
+        if restart:
+            await self.restart()
+        else:
+            await self.bench.start()
+        await self.ctrl(0)
+        await self.load(setup)
+        await self.commit()
+        self.faults.check("VERSION after the first commit", await self.host.csr(hostlib.VERSION), setup.version)
+        if bridge:
+            self.bench.bridge = DeviceBridge(setup.calibration, EPOCH & ~3, programs.pi_areas(setup), seed=1)
+        await self.host.set_csr(hostlib.EPOCH, EPOCH)
+        await self.ctrl(hostlib.CTRL_SYNC_ARM)
+        self.bench.epoch = EPOCH & ~3
+        self.bench._sync_request = True
+        while self.bench.sync_cycle is None:
+            await RisingEdge(self.dut.clk)
+        await ClockCycles(self.dut.clk, 4)
+        await self.host.clear_errors()
+
+    async def restart(self, cycles=8):
+        """rst_n for a few cycles on the running clock; bench cycles count from 1 again."""
+        bench = self.bench
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        await FallingEdge(self.dut.clk)
+        bench.sync_cycle = None
+        bench.capture = {}
+        bench.adc_words = {}
+        bench.bridge = None
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+        await ReadOnly()
+        while bench.cycle is None:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+
+    def expect(self, setup, cursor, last=None, exact=True):
+        """The model's run, where a full queue in the model only logs.
+
+        A full queue only delays the write of events far ahead of their time,
+        and a wrong placement would show in the compared outputs. Any other
+        event the model cannot place fails.
+        """
+        expected = super().expect(setup, cursor, last, exact=False)
+        check_placement(self, expected)
+        return expected
+
+    async def run(self):
+        """RUN with the CTRL level kept; return CURSOR_START."""
+        await self.ctrl(hostlib.CTRL_RUN)
+        await self.host.wait_status(lambda status: status & 3 != hostlib.STOPPED, "the core to leave STOPPED")
+        return await self.host.csr(hostlib.CURSOR_START)

@@ -1,0 +1,10 @@
+TESTS += top_power
+top_power_TOP := rqc_top
+top_power_FILES := rtl/rqc_top.f $(sort $(wildcard dv/checkers/*.sv))
+top_power_MODULE := test_top_power
+top_power_TIMEOUT := 1800
+
+# Flip-flop table of the idle-activity test, from Yosys on the RTL (a few minutes)
+.PHONY: flop-domains
+flop-domains:
+	python3 dv/scripts/flop_domains.py
