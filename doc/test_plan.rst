@@ -189,7 +189,8 @@ Calibration bank
    * - Commit at a shot boundary of a running program
      - ``quantum_issue: commit_at_shot``
    * - No pulse or window mixes versions over 2,000 random commits
-     - No test yet
+     - ``top_commit: random_commits`` (8 commits in ``make test``, 2,000 in
+       ``make test-commit-full``)
 
 .. list-table::
    :header-rows: 1
@@ -567,10 +568,12 @@ Power manager
      - ``wrappers: clock_gate``, ``single_port_random``, ``single_port_hold``,
        ``one_read_one_write_random``, also with the macro models
        (``wrappers_macros``)
-   * - At most 3% of datapath flops clocked over 20 µs with empty queues
-     - No test yet
-   * - At most eight lane cycles per pulse beyond the pulse
-     - No test yet
+   * - At most 3% of datapath flops clocked over 20 µs with empty queues,
+       weighted by the flop table of ``make flop-domains``
+     - ``top_power: idle_activity``
+   * - At most eight lane cycles per pulse beyond the pulse, on random
+       single-qubit layers
+     - ``top_power: lane_overhead``
 
 .. list-table::
    :header-rows: 1
@@ -625,8 +628,20 @@ Top level
      - No test yet
    * - Random programs under host backpressure, reset under traffic
      - No test yet
-   * - Phase after wake and 2,000 random commits with no mixed version
-     - No test yet
+   * - Phase after wake: gated and GATE_FORCE runs give the same DAC words
+       as each other and the model, with long gaps, frame updates while
+       gated and phase updates on a pulse's first sample
+     - ``top_power: phase_after_wake``
+   * - Excited counts, histograms over one to ten qubits, IQ sums and
+       snapshots while running, over three runs with a CLEAR
+     - ``top_stats: accumulation_over_runs``
+   * - A window queued before its marker but played after the marker's time
+       belongs to the marker's shot in records and statistics
+     - ``top_stats: window_in_marker_cycle``
+   * - A snapshot of a halted, drained block, and one whose boundary was
+       chosen past the last marker, complete at the shots closed
+     - ``top_stats: snapshot_of_drained_block``,
+       ``snapshot_waits_until_drained``
 
 .. list-table::
    :header-rows: 1
