@@ -635,9 +635,10 @@ Top level
    * - Excited counts, histograms over one to ten qubits, IQ sums and
        snapshots while running, over three runs with a CLEAR
      - ``top_stats: accumulation_over_runs``
-   * - A window queued before its marker but played after the marker's time
-       belongs to the marker's shot in records and statistics
-     - ``top_stats: window_in_marker_cycle``
+   * - A window queued before its marker belongs to the marker's shot in
+       records and statistics, with the marker's time before the windows or
+       swept one sample a shot across their reports
+     - ``top_stats: window_in_marker_cycle``, ``marker_gap_sweep``
    * - A snapshot of a halted, drained block, and one whose boundary was
        chosen past the last marker, complete at the shots closed
      - ``top_stats: snapshot_of_drained_block``,

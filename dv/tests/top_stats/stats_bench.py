@@ -145,17 +145,19 @@ def random_subset(rng, count):
     return rng.sample(range(QUBITS), count)
 
 
-def shot_program(rng, shots, gap, tail_measure=False, marker_gap=True):
+def shot_program(rng, shots, gap, tail_measure=False, marker_gap=True, gaps=None):
     """Shots of a random X90 layer and a measurement of every qubit.
 
     With marker_gap the marker is placed ``gap`` samples after the
-    measurement, well after its windows report; without it the marker
-    follows the measurement at once, so it passes in the cycle the last
-    window reports. With tail_measure the program measures once more after
-    the last marker, which leaves a shot open with windows when it halts.
+    measurement (or ``gaps[shot]``), otherwise it follows the measurement at
+    once with an earlier time than its windows. With tail_measure the
+    program measures once more after the last marker, which leaves a shot
+    open with windows when it halts.
     """
     lines = [f"        ADDI    r5, r0, {gap}"]
-    for _ in range(shots):
+    for shot in range(shots):
+        if gaps is not None:
+            lines.append(f"        ADDI    r5, r0, {gaps[shot]}")
         mask = rng.randrange(1, 1 << QUBITS)
         lines += [
             "        QBUNDLE 1, wait 32",

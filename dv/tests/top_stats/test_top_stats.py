@@ -87,6 +87,24 @@ async def window_in_marker_cycle(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def marker_gap_sweep(dut):
+    """Markers from before the windows' end to after their reports, one sample step a shot.
+
+    Some marker passes in the cycle its feedline's last window reports, and
+    that window belongs to the shot the marker closes.
+    """
+    gaps = list(range(60, 180, 4)) + list(range(61, 181, 4))
+    setup, block = await start(dut, "sweep", len(gaps), 10, gap=0, gaps=gaps)
+
+    expected = await run_shots(block, setup)
+    await block.request()
+    block.check_readings()
+    block.check_records("records", await block.records(), expected.records[:32])
+    block.faults.check("SHOT_COUNT", await block.shot_count(), len(gaps))
+    block.faults.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def snapshot_of_drained_block(dut):
     """TAKE on a halted, drained block with an open shot: the boundary is the shots closed."""
     shots = 6
