@@ -978,7 +978,7 @@ order.
    * - [82]
      - Feedline
    * - [126:96]
-     - Shot index: shots closed on this feedline before the window
+     - Shot index: the feedline shot the window belongs to (see Shot bits)
    * - [127]
      - Valid (set in every record)
 
@@ -1004,14 +1004,25 @@ Shot bits
 ~~~~~~~~~
 
 Shots are numbered from zero after ``rst_n`` in the order they close, so shot
-``s`` is the one that makes ``SHOT_COUNT`` step from ``s`` to ``s + 1``. Each
-feedline keeps, per tone, the bit of the last window of that tone that reported
-since the feedline's previous marker, or 0 if none did. When the marker passes,
-these eight bits are the feedline's bits of the shot. A window that reports in
-the cycle of its feedline's marker belongs to the next shot. When a shot
-closes, bit ``q`` of its 16 bits is the bit of qubit ``q`` (feedline ``q/8``,
-tone ``q%8``). Then the excited count of every qubit whose bit is 1 steps, and
-the histogram bin chosen by HIST_CFG steps.
+``s`` is the one that makes ``SHOT_COUNT`` step from ``s`` to ``s + 1``. A
+window belongs to one shot of its feedline, the one that line order gives: a
+window queued before a marker on its acquisition queue belongs to the shot that
+marker closes. The record's shot index, the shot bits, the excited counts, the
+histogram and the IQ sums all use that shot. A marker passes once every window
+queued before it has reported, so a window that reports in the cycle of its
+feedline's marker belongs to the shot the marker closes, and a window that
+reports after it belongs to a later shot.
+
+Each feedline keeps, per tone, the bit of the last window of that tone in the
+shot, or 0 if there is none. When the marker passes, these eight bits are the
+feedline's bits of the shot. When a shot closes, bit ``q`` of its 16 bits is
+the bit of qubit ``q`` (feedline ``q/8``, tone ``q%8``). Then the excited count
+of every qubit whose bit is 1 steps, and the histogram bin chosen by HIST_CFG
+steps.
+
+For example, if tone 2 of feedline 0 reports bit 1, then bit 0 in the cycle of
+the feedline's marker, and again bit 1 in the next cycle, the shot that marker
+closes has bit 0 for qubit 2, and the third window counts in the next shot.
 
 Bit ``k`` of the bin number is the shot bit of qubit ``SEL[k]`` for ``k`` below
 ``COUNT``, and 0 otherwise. A COUNT above 10 acts as 10. For example, with
@@ -1026,12 +1037,10 @@ IQ sums
 
 Each readout tone (qubit ``q``) sums the ``I`` and ``Q`` of its windows,
 sign-extended to 64 bits, and counts them. Windows that report with the late or
-gap flag are left out. A window belongs to the snapshot in which its feedline
-passes the boundary after it. On a feedline the boundary is the cycle in which
-it passes the marker of the snapshot's last shot, so windows that report in
-that cycle or later belong to the next snapshot. When the boundary is chosen
-after both feedlines have passed that marker (see below), nothing has reported
-since, and the same rule holds.
+gap flag are left out. A window belongs to the snapshot that holds its shot,
+lost or not, so a window that reports in the cycle of the marker of the
+snapshot's last shot is in the snapshot, and one that reports after it is in
+the next.
 
 Snapshots
 ~~~~~~~~~
@@ -1039,14 +1048,24 @@ Snapshots
 Writing TAKE to SNAPSHOT starts a snapshot. READY clears and BUSY is set. The
 block first clears the histogram copy that held the previous snapshot, which
 takes 512 cycles, and then chooses the boundary ``E``. If both feedlines have
-passed the same number of markers ``N`` and no window has reported on either
-since its last marker, ``E = N``. Otherwise ``E`` is two more than the larger
-number of markers passed, counting markers in that cycle, so the boundary is
-the second marker still to come on the leading feedline. When shot ``E - 1``
-has closed and has been counted, the snapshot holds exactly the shots from the
-previous boundary (zero after ``rst_n``) to ``E - 1``, END reads ``E``, BUSY
-clears and READY is set. A snapshot waits for its boundary, so a host that
-wants the last shots of a program must let the program close them with QSHOT.
+passed the same number of markers ``N`` and no window that belongs to a shot
+after marker ``N``, by line order, has reported on either feedline, ``E = N``.
+Otherwise ``E`` is two more than the larger number of markers passed, counting
+markers in that cycle, so the boundary is the second marker still to come on
+the leading feedline. When shot ``E - 1`` has closed and has been counted, the
+snapshot holds exactly the shots from the previous boundary (zero after
+``rst_n``) to ``E - 1``, END reads ``E``, BUSY clears and READY is set.
+
+A program that stops closes no further shot, so a boundary still to come could
+wait for ever. When the boundary is chosen, or in any cycle while a snapshot
+waits for its boundary, if the core is STOPPED or HALTED, the block is drained
+(STATUS.DRAINED) and both feedlines have passed the same number of markers
+``N``, the boundary becomes ``E = N``. Windows that reported after marker ``N``
+belong to a later shot and so to the next snapshot. The snapshot then
+completes as soon as shot ``N - 1`` is counted, at once if it already is. For
+example, a program that measures after its last QSHOT and halts leaves those
+windows for the next snapshot, and a TAKE after the halt returns the shots up
+to that QSHOT.
 
 Writing CLEAR does the same, but the shots up to the boundary are discarded
 and READY stays clear, while END still reads the boundary. TAKE and CLEAR in

@@ -793,10 +793,11 @@ registered per feedline in the second cycle after the request, and
 Results
 -------
 
-``rqc_results`` takes the readout outputs and ``version``, ``credit_take``
-from issue, and the register bus. It drives ``result_reg[16*16-1:0]`` (the
-result registers, written at the end of the cycle with ``res_valid``),
-``credits_free``, ``results_busy`` and the record FIFO.
+``rqc_results`` takes the readout outputs, ``version``, ``credit_take`` from
+issue, the core state and the drained status, and the register bus. It drives
+``result_reg[16*16-1:0]`` (the result registers, written at the end of the
+cycle with ``res_valid``), ``credits_free``, ``results_busy`` and the record
+FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -810,6 +811,9 @@ result registers, written at the end of the cycle with ``res_valid``),
        ``res_q`` for the IQ sums
    * - Calibration and issue
      - in ``version[15:0]``, ``credit_take[1:0]``; out ``credits_free[5:0]``
+   * - Core
+     - in ``core_state[1:0]`` and ``drained`` from the host port's CSRs
+       (STATUS.DRAINED)
    * - Register bus
      - ``rb_res_req``, ``rb_we``, ``rb_addr``, ``rb_wdata``, ``rb_wstrb``
        (for HIST_CFG and SNAPSHOT); out ``rb_res_ack``, ``rb_res_rdata``
@@ -847,15 +851,34 @@ Statistics
 ~~~~~~~~~~
 
 Three submodules keep the statistics. ``rqc_shot_stats`` keeps each
-feedline's open-shot bits and queues them, in the cycle after the marker, into
-its ``rqc_shot_fifo`` (16 shots, then a 16-bit count of lost ones behind
-them). When both queues have a head it pairs them into stage S, where the
-excited counters step and the bin is formed from HIST_CFG. ``rqc_histogram``
-counts the bins. ``rqc_iq_sums`` registers each report and sums it in two
-``rqc_iq_acc`` per tone, which add into the lower 32 bits and let the upper
-half take the carry a cycle later. Each holds a live set that counts and a
-snapshot set that the host reads, and nothing in them changes in a cycle
-without a report, a marker or a shot in the pipeline.
+feedline's open-shot bits. In a marker's cycle it takes that cycle's reports
+into the bits as well, because those windows belong to the shot the marker
+closes, and queues the bits in the next cycle into its ``rqc_shot_fifo`` (16
+shots, then a 16-bit count of lost ones behind them). When both queues have a
+head it pairs them into stage S, where the excited counters step and the bin
+is formed from HIST_CFG. ``rqc_histogram`` counts the bins. ``rqc_iq_sums``
+registers each report and sums it in two ``rqc_iq_acc`` per tone, which add
+into the lower 32 bits and let the upper half take the carry a cycle later.
+Each holds a live set that counts and a snapshot set that the host reads, and
+nothing in them changes in a cycle without a report, a marker or a shot in the
+pipeline.
+
+We only see a window's shot through the cycle it reports in. A window that
+reports before its feedline's next marker, or in the marker's cycle, is taken
+to be queued before that marker. This is exact as long as no window queued
+after a marker reports before the marker or with it, which the readout does
+not yet ensure (see the README's known issues).
+
+The IQ sums take a capture two cycles after its cycle, once the reports of the
+capture cycle have been added, and restart with the report of the following
+cycle. Two cycles after every marker they also copy the live sums and window
+counts into a marker copy, so the copy always holds the interval up to the
+feedline's last marker. A drained boundary (below) raises ``settle`` on both
+feedlines. One cycle later each tone moves its marker copy to the snapshot and
+subtracts it from the live sums, in the same two halves as an add, which
+leaves the windows since the last marker for the next interval. Nothing
+reports while the block is drained, so no add or pending carry meets the
+subtraction, and a bound assertion checks it.
 
 A core reset trims the leading queue to the shots both feedlines have closed.
 The trim runs from the second cycle of the core reset, from a registered flag,
@@ -895,16 +918,19 @@ free), clearing (the frozen copy), arm, wait (boundary chosen, token pending)
 and back to idle on ``token_done``. In the cycle the clearing ends we either
 take the quiet boundary at once or note the leading count and its marker, and
 in the arm cycle we add two to it from registers, because no feedline can
-reach that boundary before the wait state starts. Each feedline raises
-``capture`` in the cycle its marker count goes from ``E - 1`` to ``E``, or at
-once in the quiet case, and the IQ sums take it a cycle later together with
-that cycle's reports. The pairing stage puts the token in once ``E`` shots
-have been paired, ahead of shot ``E``. As the token leaves S the counts move
-to the snapshot and the live copy flips, and shots behind it count into the
-other copy. A bound checker compares every histogram write with a mirror of
-the RAM, checks that each feedline captures once, and checks that the shots
-counted and lost between two tokens are exactly the shots between their
-boundaries.
+reach that boundary before the wait state starts. The quiet case needs equal
+counts, no report since the last markers and none in that cycle. Each feedline
+raises ``capture`` in the cycle its marker count goes from ``E - 1`` to ``E``,
+or at once in the quiet case. While the token is pending and no feedline has
+captured, a registered ``core_idle`` (core not RUNNING and ``drained``) with
+equal counts ``N`` below the target moves the target to ``N``, marks both
+feedlines captured and raises ``settle``. The pairing stage puts the token in
+once ``E`` shots have been paired, ahead of shot ``E``. As the token leaves S
+the counts move to the snapshot and the live copy flips, and shots behind it
+count into the other copy. A bound checker compares every histogram write with
+a mirror of the RAM, checks that each feedline captures once, and checks that
+the shots counted and lost between two tokens are exactly the shots between
+their boundaries.
 
 Power manager
 -------------

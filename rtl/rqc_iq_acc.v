@@ -1,10 +1,11 @@
 `include "rqc_defs.vh"
 
-// One 64-bit sum of sign-extended 32-bit values with a snapshot copy.
+// One 64-bit sum of sign-extended 32-bit values.
 // We add into the lower half and leave its carry, less the value's sign, as a
 // pending step that the upper half takes in the next cycle, so no path holds
-// more than one 32-bit add. A restart copies the sum, pending step included,
-// to the snapshot and starts again from the value of that cycle.
+// more than one 32-bit add. The sum output has the pending step taken. A
+// restart starts again from the value of that cycle, and a drop subtracts
+// another 64-bit sum, which is only done with no step pending.
 module rqc_iq_acc #(
     parameter integer VALUE_W = `RQC_ACQ_ACC_W,
     parameter integer SUM_W   = `RQC_STATS_IQ_SUM_W
@@ -14,7 +15,9 @@ module rqc_iq_acc #(
     input  wire               add,
     input  wire               restart,
     input  wire [VALUE_W-1:0] value,
-    output reg  [  SUM_W-1:0] snap
+    input  wire               drop,
+    input  wire [  SUM_W-1:0] other,
+    output wire [  SUM_W-1:0] sum
 );
 
   localparam integer UPPER_W = SUM_W - VALUE_W;
@@ -34,6 +37,10 @@ module rqc_iq_acc #(
   wire negative = value[VALUE_W-1];
   wire carry = lower_sum[VALUE_W];
 
+  // Subtraction of a whole sum, with the borrow left pending
+  wire [VALUE_W:0] lower_less = {1'b0, lower_reg} - {1'b0, other[VALUE_W-1:0]};
+  wire [UPPER_W-1:0] upper_less = upper_reg - other[SUM_W-1:VALUE_W];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       lower_reg     <= {VALUE_W{1'b0}};
@@ -45,6 +52,11 @@ module rqc_iq_acc #(
       upper_reg     <= {UPPER_W{add && negative}};
       step_up_reg   <= 1'b0;
       step_down_reg <= 1'b0;
+    end else if (drop) begin
+      lower_reg     <= lower_less[VALUE_W-1:0];
+      upper_reg     <= upper_less;
+      step_up_reg   <= 1'b0;
+      step_down_reg <= lower_less[VALUE_W];
     end else if (add) begin
       lower_reg     <= lower_sum[VALUE_W-1:0];
       upper_reg     <= upper;
@@ -57,13 +69,6 @@ module rqc_iq_acc #(
     end
   end
 
-  // Snapshot
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      snap <= {SUM_W{1'b0}};
-    end else if (restart) begin
-      snap <= {upper, lower_reg};
-    end
-  end
+  assign sum = {upper, lower_reg};
 
 endmodule

@@ -28,6 +28,9 @@ module rqc_results #(
     // calibration and issue
     input  wire [                `RQC_VERSION_W-1:0] version,
     input  wire [            `RQC_NUM_ACQ_LINES-1:0] credit_take,
+    // core
+    input  wire [                               1:0] core_state,
+    input  wire                                      drained,
     // register bus
     input  wire                                      rb_res_req,
     input  wire                                      rb_we,
@@ -276,8 +279,20 @@ module rqc_results #(
     end
   end
 
+  // Core stopped or halted with the block drained
+  reg core_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_idle_reg <= 1'b0;
+    end else begin
+      core_idle_reg <= drained && core_state != `RQC_CORE_RUNNING;
+    end
+  end
+
   // Shot bits, excited counts and the snapshot boundary
   wire [1:0] capture;
+  wire [1:0] settle;
   wire hist_valid;
   wire hist_token;
   wire [BIN_W-1:0] hist_bin;
@@ -303,11 +318,13 @@ module rqc_results #(
       .res_bit     (res_bit),
       .res_marker  (res_marker),
       .line_shots  ({line_shots[1], line_shots[0]}),
+      .core_idle   (core_idle_reg),
       .hist_sel    (hist_cfg_reg[`RQC_RES_HIST_SEL]),
       .hist_count  (hist_cfg_reg[`RQC_RES_HIST_COUNT]),
       .snap_take   (snap_take),
       .snap_clear  (snap_clear),
       .capture     (capture),
+      .settle      (settle),
       .hist_valid  (hist_valid),
       .hist_token  (hist_token),
       .hist_bin    (hist_bin),
@@ -363,7 +380,9 @@ module rqc_results #(
       .res_gap     (res_gap),
       .res_i       (res_i),
       .res_q       (res_q),
+      .res_marker  (res_marker),
       .capture     (capture),
+      .settle      (settle),
       .snap_i      (snap_i),
       .snap_q      (snap_q),
       .snap_windows(snap_windows)

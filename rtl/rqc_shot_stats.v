@@ -2,10 +2,11 @@
 
 // Shot bits, excited counts and the snapshot boundary.
 // Each feedline keeps the last result bit of every tone in its open shot and
-// queues it at its marker. Once both feedlines have a shot we pair them, count
-// excited qubits and hand the histogram bin on. A snapshot request picks a
-// boundary shot, tells the IQ sums when each feedline passes it, and sends a
-// token down the histogram pipeline right behind the last shot before it.
+// queues it at its marker, together with the reports of the marker's own
+// cycle. Once both feedlines have a shot we pair them, count excited qubits
+// and hand the histogram bin on. A snapshot request picks a boundary shot,
+// tells the IQ sums when each feedline passes it, and sends a token down the
+// histogram pipeline right behind the last shot before it.
 module rqc_shot_stats #(
     parameter integer QUBITS    = `RQC_NUM_QUBITS,
     parameter integer TONES     = `RQC_RO_TONES,
@@ -21,6 +22,8 @@ module rqc_shot_stats #(
     input  wire [        QUBITS-1:0] res_bit,
     input  wire [               1:0] res_marker,
     input  wire [     2*COUNT_W-1:0] line_shots,
+    // core stopped or halted and the block drained
+    input  wire                      core_idle,
     // configuration and requests
     input  wire [       4*BIN_W-1:0] hist_sel,
     input  wire [               3:0] hist_count,
@@ -28,6 +31,7 @@ module rqc_shot_stats #(
     input  wire                      snap_clear,
     // IQ sums
     output wire [               1:0] capture,
+    output reg  [               1:0] settle,
     // histogram
     output wire                      hist_valid,
     output wire                      hist_token,
@@ -60,16 +64,16 @@ module rqc_shot_stats #(
   integer k;
   genvar g;
 
-  // Open shot of each feedline
-  reg [QUBITS-1:0] open_bits_reg;
-  reg [ LINES-1:0] open_any_reg;
+  // Open shot of each feedline. Reports in a marker's cycle go with the shot
+  // it closes.
+  reg  [QUBITS-1:0] open_bits_reg;
+  reg  [ LINES-1:0] open_any_reg;
+  wire [QUBITS-1:0] shot_bits = (res_valid & res_bit) | (~res_valid & open_bits_reg);
 
   always @(posedge clk) begin
     for (q = 0; q < QUBITS; q = q + 1) begin
-      if (!core_rst_n) begin
+      if (!core_rst_n || res_marker[q/TONES]) begin
         open_bits_reg[q] <= 1'b0;
-      end else if (res_marker[q/TONES]) begin
-        open_bits_reg[q] <= res_valid[q] && res_bit[q];
       end else if (res_valid[q]) begin
         open_bits_reg[q] <= res_bit[q];
       end
@@ -80,8 +84,8 @@ module rqc_shot_stats #(
     if (!core_rst_n) begin
       open_any_reg <= {LINES{1'b0}};
     end else begin
-      open_any_reg[0] <= (open_any_reg[0] && !res_marker[0]) || |res_valid[0+:TONES];
-      open_any_reg[1] <= (open_any_reg[1] && !res_marker[1]) || |res_valid[TONES+:TONES];
+      open_any_reg[0] <= !res_marker[0] && (open_any_reg[0] || |res_valid[0+:TONES]);
+      open_any_reg[1] <= !res_marker[1] && (open_any_reg[1] || |res_valid[TONES+:TONES]);
     end
   end
 
@@ -107,8 +111,10 @@ module rqc_shot_stats #(
   end
 
   always @(posedge clk) begin
-    if (res_marker != {LINES{1'b0}}) begin
-      push_bits_reg <= open_bits_reg;
+    for (q = 0; q < QUBITS; q = q + 1) begin
+      if (res_marker[q/TONES]) begin
+        push_bits_reg[q] <= shot_bits[q];
+      end
     end
   end
 
@@ -164,10 +170,11 @@ module rqc_shot_stats #(
   wire lead_marker = core_rst_n && (lines_equal ? |res_marker : line0_ahead ? res_marker[0] : res_marker[1]);
 
   // When both feedlines sit right after the same marker with nothing reported
-  // since, that marker is the boundary and we capture at once. Otherwise the
-  // boundary is the second marker after the leading feedline's count, which
-  // leaves a cycle to form it from registers before any feedline can reach it.
-  wire quiet = lines_equal && open_any_reg == {LINES{1'b0}};
+  // since, this cycle included, that marker is the boundary and we capture at
+  // once. Otherwise the boundary is the second marker after the leading
+  // feedline's count, which leaves a cycle to form it from registers before
+  // any feedline can reach it.
+  wire quiet = lines_equal && open_any_reg == {LINES{1'b0}} && res_valid == {QUBITS{1'b0}};
   wire arm = state_reg == SNAP_CLEARING && sweep_done;
   wire [COUNT_W-1:0] lead_1 = last_reg + ONE;
   wire [COUNT_W-1:0] lead_2 = last_reg + {{(COUNT_W - 2) {1'b0}}, 2'd2};
@@ -218,9 +225,25 @@ module rqc_shot_stats #(
     end
   end
 
+  // A drained block with the core stopped closes no further shot, so a
+  // waiting boundary moves back to the last marker both feedlines passed. The
+  // IQ sums then take the windows since that marker out of the snapshot.
+  wire settle_due = state_reg == SNAP_WAIT && token_pending_reg && core_idle && core_rst_n &&
+      lines_equal && captured_reg == {LINES{1'b0}} && target_reg != line0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle <= {LINES{1'b0}};
+    end else begin
+      settle <= {LINES{settle_due}};
+    end
+  end
+
   // Boundary, in two steps unless quiet
   always @(posedge clk) begin
-    if (arm) begin
+    if (settle_due) begin
+      target_reg <= line0;
+    end else if (arm) begin
       target_reg      <= line0;
       last_reg        <= line_max;
       lead_marker_reg <= lead_marker;
@@ -235,6 +258,8 @@ module rqc_shot_stats #(
       captured_reg <= {LINES{1'b0}};
     end else if (arm) begin
       captured_reg <= {LINES{quiet}};
+    end else if (settle_due) begin
+      captured_reg <= {LINES{1'b1}};
     end else begin
       captured_reg <= captured_reg | capture;
     end
@@ -314,8 +339,6 @@ module rqc_shot_stats #(
 
   reg [COUNT_W-1:0] live_counted_reg;
   reg [COUNT_W-1:0] live_lost_reg;
-  reg [COUNT_W-1:0] live_excited_reg[0:QUBITS-1];
-  reg [COUNT_W-1:0] snap_excited_reg[0:QUBITS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -342,23 +365,25 @@ module rqc_shot_stats #(
     end
   end
 
-  always @(posedge clk) begin
-    for (q = 0; q < QUBITS; q = q + 1) begin
-      if (!rst_n) begin
-        live_excited_reg[q] <= {COUNT_W{1'b0}};
-        snap_excited_reg[q] <= {COUNT_W{1'b0}};
-      end else if (token_go) begin
-        live_excited_reg[q] <= {COUNT_W{1'b0}};
-        snap_excited_reg[q] <= live_excited_reg[q];
-      end else if (shot_go && s_bits_reg[q]) begin
-        live_excited_reg[q] <= live_excited_reg[q] + ONE;
-      end
-    end
-  end
-
+  // Excited counts
   generate
     for (g = 0; g < QUBITS; g = g + 1) begin : g_excited
-      assign snap_excited[COUNT_W*g+:COUNT_W] = snap_excited_reg[g];
+      reg [COUNT_W-1:0] live_excited_reg;
+      reg [COUNT_W-1:0] snap_excited_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          live_excited_reg <= {COUNT_W{1'b0}};
+          snap_excited_reg <= {COUNT_W{1'b0}};
+        end else if (token_go) begin
+          live_excited_reg <= {COUNT_W{1'b0}};
+          snap_excited_reg <= live_excited_reg;
+        end else if (shot_go && s_bits_reg[g]) begin
+          live_excited_reg <= live_excited_reg + ONE;
+        end
+      end
+
+      assign snap_excited[COUNT_W*g+:COUNT_W] = snap_excited_reg;
     end
   endgenerate
 

@@ -672,6 +672,8 @@ module rqc_top #(
       .res_q       (res_q),
       .version     (version),
       .credit_take (credit_take),
+      .core_state  (core_state),
+      .drained     (drained),
       .rb_res_req  (rb_res_req),
       .rb_we       (rb_we),
       .rb_addr     (rb_addr),

@@ -6,6 +6,8 @@ module rqc_shot_stats_chk #(
     input logic                 rst_n,
     input logic                 core_rst_n,
     input logic [          1:0] res_marker,
+    input logic [         15:0] res_valid,
+    input logic [          1:0] settle,
     input logic [          1:0] push_reg,
     input logic [2*COUNT_W-1:0] line_shots,
     input logic [          1:0] capture,
@@ -70,6 +72,19 @@ module rqc_shot_stats_chk #(
   assert property (disable iff (!rst_n) state_reg == SNAP_ARM |=>
       target_reg > line0 && target_reg > line1 && last_reg + 1 == target_reg);
 
+  // A drained boundary is the last marker both feedlines passed, and no
+  // window reports while the IQ sums move it, because they take the sums
+  // whole and with no carry pending
+  a_settle_both :
+  assert property (disable iff (!rst_n) settle == 2'b00 || settle == 2'b11);
+  a_settle_boundary :
+  assert property (disable iff (!rst_n || !core_rst_n) settle != 2'b00 |->
+      target_reg == line0 && line0 == line1 && captured_reg == 2'b11);
+  a_settle_quiet :
+  assert property (disable iff (!rst_n) settle != 2'b00 |-> $past(
+      res_valid
+  ) == '0 && res_valid == '0 ##1 res_valid == '0);
+
   // A token per request, and READY only with the request done
   a_token_in_wait :
   assert property (disable iff (!rst_n) load_token |-> state_reg == SNAP_WAIT);
@@ -122,6 +137,8 @@ bind rqc_shot_stats rqc_shot_stats_chk #(
     .rst_n            (rst_n),
     .core_rst_n       (core_rst_n),
     .res_marker       (res_marker),
+    .res_valid        (res_valid),
+    .settle           (settle),
     .push_reg         (push_reg),
     .line_shots       (line_shots),
     .capture          (capture),

@@ -22,6 +22,8 @@ CLEAR = 2
 READY = 1
 BUSY = 2
 SWEEP_CYCLES = 512
+CORE_STOPPED = 0
+CORE_RUNNING = 1
 
 
 class Access:
@@ -49,6 +51,8 @@ class StatsBench:
         self.current = None
         self.core_reset_cycles = 0
         self.reset_cycles = 0
+        # core STOPPED or HALTED with the block drained, as the test sets it
+        self.drained = False
 
     async def start(self):
         dut = self.dut
@@ -76,6 +80,11 @@ class StatsBench:
         for name in ("res_valid", "res_bit", "res_late", "res_gap", "res_time", "res_first", "res_mask",
                      "res_credit", "res_marker", "res_i", "res_q"):
             getattr(self.dut, name).value = 0
+        self._drive_core()
+
+    def _drive_core(self):
+        self.dut.core_state.value = CORE_STOPPED if self.drained else CORE_RUNNING
+        self.dut.drained.value = int(self.drained)
 
     def _drive(self, reports, markers):
         valid = bit = late = gap = 0
@@ -123,6 +132,7 @@ class StatsBench:
             else:
                 dut.rb_res_req.value = 0
 
+            self._drive_core()
             if self.reset_cycles:
                 self.reset_cycles -= 1
                 self.restart = self.reset_cycles == 0
@@ -135,7 +145,7 @@ class StatsBench:
                 dut.core_rst_n.value = 0
                 self._drive({}, ())
                 self.model.core_reset()
-                self.model.step()
+                self.model.step(drained=self.drained)
                 self.cycle += 1
             else:
                 dut.rst_n.value = 1
@@ -146,7 +156,7 @@ class StatsBench:
                     item = idle
                 reports, markers = item
                 self._drive(reports, markers)
-                self.model.step(reports, markers)
+                self.model.step(reports, markers, drained=self.drained)
                 self.cycle += 1
             await FallingEdge(dut.clk)
 
@@ -205,19 +215,35 @@ class StatsBench:
         cycle = await self.write(SNAPSHOT, CLEAR if clear else TAKE)
         value = await self.read(SNAPSHOT)
         assert value & READY == 0, f"READY still set after the request: {value:#x}"
+        await self.wait_done(cycle, value, poll, limit)
+        return cycle, await self.read(SNAPSHOT)
+
+    async def wait_done(self, cycle, value, poll=8, limit=20_000):
+        """Polls SNAPSHOT until BUSY drops and checks END against the boundary rule."""
         waited = 0
         while value & BUSY:
             await self.cycles(poll)
             waited += poll
             assert waited < limit, "snapshot never finished"
             value = await self.read(SNAPSHOT)
-        return cycle, value
+        end = value >> 32
+        assert self.model.boundary_ok(cycle, end), f"boundary {end} before the shots closed at the request"
+        assert self.boundary_chosen(cycle, end), f"boundary {end} is not the rule's for any choice after the clearing"
+        return value
+
+    def boundary_chosen(self, request_cycle, end):
+        """END is the rule's boundary for some cycle from the end of the histogram clearing on.
+
+        The block chooses the boundary once the 512-cycle clearing of the
+        frozen copy is done, which may start late after rst_n.
+        """
+        first = request_cycle + SWEEP_CYCLES - 2
+        return any(self.model.boundary(choice)[0] == end for choice in range(first, self.cycle))
 
     async def snapshot(self, clear=False, full=True, bins=None):
         """Takes a snapshot and checks every word read against the model. Returns the expected snapshot."""
         cycle, value = await self.request(clear)
         end = value >> 32
-        assert self.model.boundary_ok(cycle, end), f"boundary {end} before the shots closed at the request"
         if clear:
             assert value & 0xFFFFFFFF == 0, f"SNAPSHOT after CLEAR reads {value:#x}"
             self.model.snapshot(cycle, end, discard=True)
@@ -268,8 +294,8 @@ def shot_traffic(rng, shots, spacing=(4, 14), jitter=3, tones=TONES, window_chan
     """Random shots on both feedlines: windows of random tones, then each feedline's marker.
 
     Markers of shot k on the two feedlines are at most `jitter` cycles apart,
-    so neither feedline runs far ahead. Some windows report in the cycle of the
-    previous marker and so belong to the next shot.
+    so neither feedline runs far ahead. Some windows report in the cycle of
+    their own shot's marker, which they belong to.
     """
     schedule = {}
     base = 0
@@ -302,15 +328,11 @@ def shot_traffic(rng, shots, spacing=(4, 14), jitter=3, tones=TONES, window_chan
 def shots_of_bits(bit_list, gap=1):
     """Shots whose bits are given, one every `gap` cycles.
 
-    A shot's windows report in the cycle of the previous shot's markers, so
-    with a gap of one a shot closes every cycle.
+    A shot's windows report in the cycle of its own markers, so with a gap of
+    one a shot closes every cycle.
     """
-    previous = False
     for bits in bit_list:
         reports = {qubit: Report(bit=1) for qubit in range(QUBITS) if bits >> qubit & 1}
-        yield reports, (0, 1) if previous else ()
-        previous = True
+        yield reports, (0, 1)
         for _ in range(gap - 1):
             yield {}, ()
-    if previous:
-        yield {}, (0, 1)

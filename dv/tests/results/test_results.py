@@ -20,6 +20,7 @@ RECORD_HI = BASE + 0x108
 RECORD_COUNT = BASE + 0x110
 SHOT_COUNT = BASE + 0x118
 HISTOGRAM = 0x06000
+CORE_RUNNING = 1
 
 
 def result_addr(q):
@@ -103,6 +104,9 @@ class Bench:
                      "res_mask", "res_credit", "res_marker", "credit_take", "rb_res_req", "rb_we",
                      "rb_addr"):
             getattr(dut, name).value = 0
+        # the core runs, so no snapshot boundary is moved by a drained block
+        dut.core_state.value = CORE_RUNNING
+        dut.drained.value = 0
         dut.version.value = self.model.version if hasattr(self, "model") else 0
 
     def drive_reports(self, reports, markers=(), takes=0):

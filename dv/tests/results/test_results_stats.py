@@ -144,9 +144,7 @@ async def clear(dut):
     await bench.write(SNAPSHOT, TAKE)
     value = await bench.read(SNAPSHOT)
     assert value & (READY | BUSY) == BUSY
-    while value & BUSY:
-        await bench.cycles(8)
-        value = await bench.read(SNAPSHOT)
+    value = await bench.wait_done(cycle, value)
     assert value & READY == 0
     bench.model.snapshot(cycle, value >> 32, discard=True)
     await bench.wait_traffic()
@@ -193,10 +191,7 @@ async def core_reset_keeps_statistics(dut):
     cycle = await bench.write(SNAPSHOT, TAKE)
     await bench.cycles(200)
     await bench.core_reset(cycles=2)
-    value = await bench.read(SNAPSHOT)
-    while value & BUSY:
-        await bench.cycles(8)
-        value = await bench.read(SNAPSHOT)
+    value = await bench.wait_done(cycle, await bench.read(SNAPSHOT))
     assert value & READY
     expected = bench.model.snapshot(cycle, value >> 32)
     await bench.check(expected)
@@ -305,3 +300,111 @@ async def unused_offsets(dut):
     assert await bench.read(0x04000 + 0x280) == 0
     assert await bench.read(0x04000 + 0x600) == 0
     await FallingEdge(dut.clk)
+
+
+def marker_cycle_traffic(shots, spacing=6):
+    """Shots in which every marker shares its cycle with a window of the closing shot.
+
+    The cycle after each marker has a window of the next shot on another
+    tone, so a boundary at any of these markers splits the windows right at
+    the marker's cycle. A last pair of markers closes the shot those windows
+    open.
+    """
+    schedule = {}
+    for shot in range(shots):
+        for line in (0, 1):
+            marker = spacing * shot + 2 + (shot + line) % 3
+            reports, markers = schedule.setdefault(marker, ({}, set()))
+            tone = (shot + 3 * line) % 8
+            reports[8 * line + tone] = Report(bit=(shot >> line) & 1, i=1000 * shot + tone, q=-shot - 1)
+            markers.add(line)
+            after, _ = schedule.setdefault(marker + 1, ({}, set()))
+            after[8 * line + (tone + 4) % 8] = Report(bit=1, i=7, q=shot)
+    schedule[max(schedule) + 4] = ({}, {0, 1})
+    for cycle in range(max(schedule) + 1):
+        reports, markers = schedule.get(cycle, ({}, set()))
+        yield reports, tuple(sorted(markers))
+
+
+@cocotb.test()
+async def window_in_marker_cycle(dut):
+    """A window that reports in its marker's cycle counts in the shot that marker closes, everywhere."""
+    bench = await started(dut)
+    await bench.configure([0, 8, 4, 12], 4)
+
+    # the last report of a tone before the marker decides the shot bit
+    traffic = [
+        ({0: Report(bit=1, i=100, q=1), 8: Report(bit=1, i=3)}, ()),
+        ({0: Report(bit=0, i=20, q=-3), 4: Report(bit=1, i=-5, q=7)}, (0,)),
+        ({}, ()),
+        ({8: Report(bit=0, i=9, q=9), 12: Report(bit=1, i=1)}, (1,)),
+        ({0: Report(bit=1, i=2), 12: Report(bit=0, i=4)}, ()),
+        ({}, (0, 1)),
+    ]
+    bench.play(traffic)
+    await bench.wait_traffic()
+    await bench.cycles(10)
+    expected = await bench.snapshot(bins=range(16))
+    assert expected.end == 2 and expected.bins == {0b1100: 1, 0b0001: 1}
+    assert [expected.excited[q] for q in (0, 4, 8, 12)] == [1, 1, 0, 1]
+    assert expected.sum_i[0] == 122 and expected.windows[0] == 3
+
+    # boundaries that pass while such shots keep closing
+    bench.play(marker_cycle_traffic(400))
+    for _ in range(3):
+        await bench.cycles(50)
+        await bench.snapshot(bins=range(16))
+    await bench.wait_traffic()
+    await bench.cycles(10)
+    expected = await bench.snapshot(bins=range(16))
+    assert expected.end == 403
+
+
+@cocotb.test()
+async def drained_snapshot(dut):
+    """A stopped, drained block ends a waiting snapshot at the last marker both feedlines passed."""
+    bench = await started(dut)
+    rng = random.Random(909)
+    await bench.configure(random_select(rng, 6), 6)
+    open_windows = [({}, ()), ({2: Report(bit=1, i=11, q=-4), 9: Report(bit=1, i=-6, q=8)}, ()),
+                    ({5: Report(bit=1, i=3, q=3)}, ())]
+
+    # the program stops with windows after its last marker, while the request waits
+    bench.play(list(shot_traffic(rng, 40)) + open_windows)
+    await bench.wait_traffic()
+    shots = await bench.read(SHOT_COUNT)
+    cycle = await bench.write(SNAPSHOT, TAKE)
+    await bench.cycles(SWEEP_CYCLES + 40)
+    value = await bench.read(SNAPSHOT)
+    assert value & BUSY, f"snapshot done before the block drained: {value:#x}"
+    bench.drained = True
+    value = await bench.wait_done(cycle, value)
+    assert value & READY and value >> 32 == shots, f"SNAPSHOT {value:#x} after draining at {shots} shots"
+    first = bench.model.snapshot(cycle, shots)
+    await bench.check(first)
+    assert first.windows[2] == 0 or first.sum_i[2] != 11
+
+    # the next run closes the open shot, whose windows go with it
+    bench.drained = False
+    bench.play([({}, (0, 1))] + list(shot_traffic(rng, 10)))
+    await bench.wait_traffic()
+    await bench.cycles(10)
+    expected = await bench.snapshot()
+    assert expected.end == shots + 11 and expected.excited[5] >= 1
+
+    # a request made while already drained, with windows open, ends at once
+    bench.play(list(shot_traffic(rng, 20)) + open_windows)
+    await bench.wait_traffic()
+    await bench.cycles(4)
+    bench.drained = True
+    expected = await bench.snapshot()
+    assert expected.end == shots + 31
+
+    # and a drained block with nothing open takes the same boundary
+    bench.drained = False
+    bench.play([({}, (0, 1))])
+    await bench.wait_traffic()
+    bench.drained = True
+    expected = await bench.snapshot()
+    assert expected.end == shots + 32 and expected.counted == 1
+    bench.drained = False

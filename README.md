@@ -136,10 +136,15 @@ reason.
 - The reference model's rebase floor after a shot boundary that follows a
   result-fetch stall is only a lower bound, so tests keep the cursor well
   ahead after such a boundary and check those window times as lower bounds.
-- A window that reports in the same cycle as its feedline's shot marker is
-  counted in the closing shot by the record's shot index but in the next shot
-  by the statistics.
-- A snapshot request waits for the next shot boundary and never completes if
-  the program closes no further shot.
+- Results take a window's shot from the cycle it reports in, counting a report
+  in the marker's cycle in the shot that marker closes. A window queued after a
+  marker that reports before the marker or in its cycle, which the readout
+  allows when a much longer window queued before the marker is still running,
+  is therefore counted in the closing shot rather than the next one, in the
+  record and in the statistics alike. Reports carry no shot yet.
+- After a core reset that drops a shot only one feedline had closed, a
+  snapshot of the drained block still counts that shot's windows on the
+  leading feedline in the IQ sums, because the marker copy holds the sums up
+  to the feedline's last marker rather than up to the kept count.
 - Top-level tests do not yet cover STOP under traffic, AXI backpressure over
   whole programs, or random programs.
