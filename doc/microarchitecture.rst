@@ -824,12 +824,13 @@ A record is built in the cycle a tone with ``res_first`` and ``res_credit``
 reports. Its bits are the ``res_bit`` of every tone of ``res_mask`` that
 reports in that cycle, and its late and gap flags are the OR of theirs. The
 shot index is the number of markers the feedline has passed before that
-cycle. Records of one cycle are staged in ascending tone order, up to sixteen
-at once, and drain into the FIFO one a cycle. The staging holds 32 records,
-because every staged record holds a credit and there are only 32. The version
-is added as a record enters the FIFO, which is the version of its window since
-a commit waits for ``results_busy`` to drop. ``results_busy`` is high while a
-record is staged.
+cycle. The built records are registered, and in the next cycle those of one
+cycle are staged in ascending tone order, up to sixteen at once. They drain
+into the FIFO one a cycle. The staging holds 32 records, because every staged
+record holds a credit and there are only 32. The version is added as a record
+enters the FIFO, which is the version of its window since a commit waits for
+``results_busy`` to drop. ``results_busy`` is high while a record is built,
+registered or staged.
 
 ``credits_free`` is 32 less the records held, the records staged and the
 windows issued with a credit that have not reported yet. A pop returns one
@@ -838,14 +839,44 @@ and ``credits_free`` becomes the FIFO's free entries. The FIFO and
 ``SHOT_COUNT`` are kept.
 
 A shot closes when both feedlines have passed its marker, so ``SHOT_COUNT`` is
-the smaller of the two feedline marker counts. A core reset sets both counts
-to ``SHOT_COUNT``, which drops a marker that only one feedline had passed.
+the smaller of the two feedline marker counts, registered a cycle after the
+counts. A core reset sets both counts to the smaller one, which drops a marker
+that only one feedline had passed.
 
 The register bus is answered two cycles after the request, with the values
 of the cycle after it. ``RECORD_LO`` and ``RECORD_HI`` return zero when the
 FIFO was empty in the request cycle, and only a read of ``RECORD_HI`` from a
 non-empty FIFO pops. HIST_CFG and SNAPSHOT take writes in the request cycle,
 and other writes are acknowledged and ignored.
+
+The stages that meet the clock are placed as follows. The result registers are
+written at the end of the report cycle with nothing added, so a window's
+result is seen from ``W + 10``, within the conditional budget. Everything
+behind them takes extra cycles instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Stage
+   * - Record build to staging ring
+     - Built records are registered with the rank of each among its
+       feedline's records, so placing up to sixteen of them in the ring starts
+       from flops rather than from the ports
+   * - Markers to ``SHOT_COUNT``
+     - The line counts only step by one, and ``SHOT_COUNT`` takes the smaller
+       of them a cycle later
+   * - Shot bits
+     - The bits of a marker's cycle are queued a cycle after the marker
+   * - IQ sums
+     - Reports are registered, the upper half takes the carry a cycle later,
+       and the one-step carry uses prefix terms rather than a ripple
+   * - Captures and settles into the IQ sums
+     - Two cycles for a capture and one for a settle, from registers
+   * - Host reads of the record FIFO
+     - The head record is read out ahead, in the cycle after a pop or after a
+       write into an empty FIFO, so a host read of ``RECORD_LO`` or
+       ``RECORD_HI`` only picks up the read data register
 
 Statistics
 ~~~~~~~~~~

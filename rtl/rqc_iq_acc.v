@@ -21,16 +21,29 @@ module rqc_iq_acc #(
 );
 
   localparam integer UPPER_W = SUM_W - VALUE_W;
-  localparam [UPPER_W-1:0] UPPER_ONE = {{(UPPER_W - 1) {1'b0}}, 1'b1};
 
   reg [VALUE_W-1:0] lower_reg;
   reg [UPPER_W-1:0] upper_reg;
   reg step_up_reg;
   reg step_down_reg;
 
-  // Upper half with the pending step taken
-  wire [UPPER_W-1:0] upper_up = upper_reg + UPPER_ONE;
-  wire [UPPER_W-1:0] upper_down = upper_reg - UPPER_ONE;
+  // Upper half plus and minus one, from prefix terms so that the step is no
+  // ripple through the half
+  wire [UPPER_W-1:0] upper_up;
+  wire [UPPER_W-1:0] upper_down;
+
+  genvar b;
+
+  generate
+    for (b = 0; b < UPPER_W; b = b + 1) begin : g_step
+      localparam [UPPER_W:0] ONE_AT = {{UPPER_W{1'b0}}, 1'b1} << b;
+      localparam [UPPER_W:0] BELOW_WIDE = ONE_AT - {{UPPER_W{1'b0}}, 1'b1};
+      localparam [UPPER_W-1:0] BELOW = BELOW_WIDE[UPPER_W-1:0];
+      assign upper_up[b]   = upper_reg[b] ^ &(upper_reg | ~BELOW);
+      assign upper_down[b] = upper_reg[b] ^ ~|(upper_reg & BELOW);
+    end
+  endgenerate
+
   wire [UPPER_W-1:0] upper = step_up_reg ? upper_up : step_down_reg ? upper_down : upper_reg;
 
   wire [VALUE_W:0] lower_sum = {1'b0, lower_reg} + {1'b0, value};

@@ -1,7 +1,9 @@
 `include "rqc_defs.vh"
 
 // Record FIFO of 32 records of 128 bits, kept through a core reset.
-// The host peeks and pops the head, which we read one cycle ahead of use.
+// The host peeks and pops the head, which we keep read out ahead of use. The
+// RAM is read in the cycle after a pop or after a write into an empty FIFO,
+// so a host read only picks up the read data register.
 module rqc_record_fifo #(
     parameter integer DEPTH = `RQC_RECORD_DEPTH,
     parameter integer WIDTH = `RQC_REC_W
@@ -10,7 +12,6 @@ module rqc_record_fifo #(
     input  wire                       rst_n,
     input  wire                       wr_en,
     input  wire [          WIDTH-1:0] wr_data,
-    input  wire                       rd_en,
     output wire [          WIDTH-1:0] rd_data,
     input  wire                       pop,
     output reg  [$clog2(DEPTH+1)-1:0] count
@@ -21,13 +22,14 @@ module rqc_record_fifo #(
 
   reg [PTR_W-1:0] head;
   reg [PTR_W-1:0] tail;
+  reg refresh_reg;
 
   rqc_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_records (
       .clk    (clk),
-      .rd_en  (rd_en),
+      .rd_en  (refresh_reg),
       .rd_addr(head),
       .rd_data(rd_data),
       .wr_en  (wr_en),
@@ -37,9 +39,10 @@ module rqc_record_fifo #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head  <= {PTR_W{1'b0}};
-      tail  <= {PTR_W{1'b0}};
-      count <= {COUNT_W{1'b0}};
+      head        <= {PTR_W{1'b0}};
+      tail        <= {PTR_W{1'b0}};
+      count       <= {COUNT_W{1'b0}};
+      refresh_reg <= 1'b0;
     end else begin
       if (wr_en) begin
         tail <= tail + {{(PTR_W - 1) {1'b0}}, 1'b1};
@@ -47,7 +50,8 @@ module rqc_record_fifo #(
       if (pop) begin
         head <= head + {{(PTR_W - 1) {1'b0}}, 1'b1};
       end
-      count <= count + {{(COUNT_W - 1) {1'b0}}, wr_en} - {{(COUNT_W - 1) {1'b0}}, pop};
+      count       <= count + {{(COUNT_W - 1) {1'b0}}, wr_en} - {{(COUNT_W - 1) {1'b0}}, pop};
+      refresh_reg <= pop || (wr_en && count == {COUNT_W{1'b0}});
     end
   end
 

@@ -1,21 +1,25 @@
 `include "rqc_defs.vh"
 
 // Staging ring between the per-cycle record build and the record FIFO.
-// Up to one record per input arrives in a cycle; we pack them in input order
-// behind the tail and hand them out one a cycle from the head. The depth
-// covers every record that can hold a credit at once.
+// Up to one record per input arrives in a cycle. Each comes with its rank
+// among the records of its half of the inputs, and each half with its count,
+// all worked out a cycle earlier. We pack them in input order behind the
+// tail and hand them out one a cycle from the head. The depth covers every
+// record that can hold a credit at once.
 module rqc_record_stage #(
     parameter integer INPUTS = 16,
     parameter integer DEPTH  = 32,
     parameter integer WIDTH  = 98
 ) (
-    input  wire                       clk,
-    input  wire                       clear_n,
-    input  wire [         INPUTS-1:0] in_valid,
-    input  wire [   INPUTS*WIDTH-1:0] in_data,
-    input  wire                       pop,
-    output wire [          WIDTH-1:0] head_data,
-    output reg  [$clog2(DEPTH+1)-1:0] count
+    input  wire                              clk,
+    input  wire                              clear_n,
+    input  wire [                INPUTS-1:0] in_valid,
+    input  wire [          INPUTS*WIDTH-1:0] in_data,
+    input  wire [INPUTS*$clog2(DEPTH+1)-1:0] in_rank,
+    input  wire [     2*$clog2(DEPTH+1)-1:0] in_count,
+    input  wire                              pop,
+    output wire [                 WIDTH-1:0] head_data,
+    output reg  [       $clog2(DEPTH+1)-1:0] count
 );
 
   localparam integer PTR_W = $clog2(DEPTH);
@@ -30,18 +34,13 @@ module rqc_record_stage #(
 
   // Slot of each arriving record, in input order
   reg [PTR_W-1:0] slot[0:INPUTS-1];
-  reg [COUNT_W-1:0] arrivals;
 
-  always @(*) begin : place
-    reg [PTR_W-1:0] next_slot;
-    next_slot = tail;
-    arrivals  = {COUNT_W{1'b0}};
+  wire [PTR_W-1:0] second_tail = tail + in_count[PTR_W-1:0];
+  wire [COUNT_W-1:0] arrivals = in_count[0+:COUNT_W] + in_count[COUNT_W+:COUNT_W];
+
+  always @(*) begin
     for (i = 0; i < INPUTS; i = i + 1) begin
-      slot[i] = next_slot;
-      if (in_valid[i]) begin
-        next_slot = next_slot + {{(PTR_W - 1) {1'b0}}, 1'b1};
-        arrivals  = arrivals + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      end
+      slot[i] = (i < INPUTS / 2 ? tail : second_tail) + in_rank[COUNT_W*i+:PTR_W];
     end
   end
 

@@ -3,10 +3,10 @@
 // Results: per-qubit result registers, shot records, record credits and the
 // shot statistics. Each reported window writes its qubit's result register at
 // the end of the report cycle. The first tone of a window event with a credit
-// builds its record in that cycle, records stage in tone order and drain one a
-// cycle into the record FIFO. Closed shots feed the excited counts and the
-// histogram, windows feed the IQ sums, and the host reads all of them as one
-// snapshot taken at a shot boundary.
+// builds its record in that cycle, records are registered, stage in tone order
+// and drain one a cycle into the record FIFO. Closed shots feed the excited
+// counts and the histogram, windows feed the IQ sums, and the host reads all
+// of them as one snapshot taken at a shot boundary.
 module rqc_results #(
     parameter integer STAGE_DEPTH = `RQC_RECORD_DEPTH
 ) (
@@ -114,27 +114,28 @@ module rqc_results #(
 
   // Shots. A shot closes once both feedlines have passed its marker, so the
   // closed count is the smaller line count. The difference stays small, which
-  // keeps the comparison right across the wrap.
+  // keeps the comparison right across the wrap. SHOT_COUNT follows the line
+  // counts a cycle later, so the markers only reach a 32-bit increment.
   reg [SHOTS_W-1:0] line_shots[0:LINES-1];
   reg [SHOTS_W-1:0] shot_count;
 
-  wire [SHOTS_W-1:0] line0_next = line_shots[0] + {{(SHOTS_W - 1) {1'b0}}, res_marker[0]};
-  wire [SHOTS_W-1:0] line1_next = line_shots[1] + {{(SHOTS_W - 1) {1'b0}}, res_marker[1]};
-  wire [SHOTS_W-1:0] line_difference = line0_next - line1_next;
-  wire [SHOTS_W-1:0] closed_next = line_difference[SHOTS_W-1] ? line0_next : line1_next;
+  wire [SHOTS_W-1:0] line_difference = line_shots[0] - line_shots[1];
+  wire [SHOTS_W-1:0] closed = line_difference[SHOTS_W-1] ? line_shots[0] : line_shots[1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       line_shots[0] <= {SHOTS_W{1'b0}};
       line_shots[1] <= {SHOTS_W{1'b0}};
       shot_count    <= {SHOTS_W{1'b0}};
-    end else if (!core_rst_n) begin
-      line_shots[0] <= shot_count;
-      line_shots[1] <= shot_count;
     end else begin
-      line_shots[0] <= line0_next;
-      line_shots[1] <= line1_next;
-      shot_count    <= closed_next;
+      shot_count <= closed;
+      if (!core_rst_n) begin
+        line_shots[0] <= closed;
+        line_shots[1] <= closed;
+      end else begin
+        line_shots[0] <= line_shots[0] + {{(SHOTS_W - 1) {1'b0}}, res_marker[0]};
+        line_shots[1] <= line_shots[1] + {{(SHOTS_W - 1) {1'b0}}, res_marker[1]};
+      end
     end
   end
 
@@ -164,6 +165,46 @@ module rqc_results #(
     end
   end
 
+  // Built records are registered before staging, with the rank of each among
+  // the records of its feedline and the count per feedline, because placing
+  // up to sixteen of them in the ring takes the whole cycle.
+  reg [QUBITS*STAGE_COUNT_W-1:0] build_rank;
+  reg [LINES*STAGE_COUNT_W-1:0] build_count;
+  reg [QUBITS-1:0] build_valid_reg;
+  reg [QUBITS*STAGED_W-1:0] build_data_reg;
+  reg [QUBITS*STAGE_COUNT_W-1:0] build_rank_reg;
+  reg [LINES*STAGE_COUNT_W-1:0] build_count_reg;
+
+  always @(*) begin : rank
+    reg [STAGE_COUNT_W-1:0] running;
+    for (l = 0; l < LINES; l = l + 1) begin
+      running = {STAGE_COUNT_W{1'b0}};
+      for (q = TONES * l; q < TONES * (l + 1); q = q + 1) begin
+        build_rank[STAGE_COUNT_W*q+:STAGE_COUNT_W] = running;
+        running = running + {{(STAGE_COUNT_W - 1) {1'b0}}, build_valid[q]};
+      end
+      build_count[STAGE_COUNT_W*l+:STAGE_COUNT_W] = running;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      build_valid_reg <= {QUBITS{1'b0}};
+      build_count_reg <= {(LINES * STAGE_COUNT_W) {1'b0}};
+    end else begin
+      build_valid_reg <= build_valid;
+      build_count_reg <= build_count;
+    end
+    if (build_valid != {QUBITS{1'b0}}) begin
+      build_rank_reg <= build_rank;
+    end
+    for (q = 0; q < QUBITS; q = q + 1) begin
+      if (build_valid[q]) begin
+        build_data_reg[STAGED_W*q+:STAGED_W] <= build_data[STAGED_W*q+:STAGED_W];
+      end
+    end
+  end
+
   // Staging
   wire [STAGED_W-1:0] staged_head;
   wire [STAGE_COUNT_W-1:0] staged_count;
@@ -178,8 +219,10 @@ module rqc_results #(
   ) u_stage (
       .clk      (clk),
       .clear_n  (core_rst_n),
-      .in_valid (build_valid),
-      .in_data  (build_data),
+      .in_valid (build_valid_reg),
+      .in_data  (build_data_reg),
+      .in_rank  (build_rank_reg),
+      .in_count (build_count_reg),
       .pop      (drain),
       .head_data(staged_head),
       .count    (staged_count)
@@ -206,8 +249,6 @@ module rqc_results #(
     staged_time
   };
 
-  wire record_read = rb_res_req && !rb_we && rb_addr[19:12] == PAGE_RESULTS &&
-      (rb_addr[11:0] == `RQC_RES_RECORD_LO || rb_addr[11:0] == `RQC_RES_RECORD_HI);
   wire [REC_W-1:0] head_record;
   reg request_reg;
   reg request_empty;
@@ -222,7 +263,6 @@ module rqc_results #(
       .rst_n  (rst_n),
       .wr_en  (drain),
       .wr_data(record),
-      .rd_en  (record_read),
       .rd_data(head_record),
       .pop    (pop),
       .count  (held)
@@ -248,7 +288,8 @@ module rqc_results #(
     if (!core_rst_n) begin
       results_busy <= 1'b0;
     end else begin
-      results_busy <= |build_valid || staged_count > {{(STAGE_COUNT_W - 1) {1'b0}}, drain};
+      results_busy <= |build_valid || |build_valid_reg ||
+          staged_count > {{(STAGE_COUNT_W - 1) {1'b0}}, drain};
     end
   end
 

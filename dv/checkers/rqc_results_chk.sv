@@ -14,6 +14,7 @@ module rqc_results_chk #(
     input logic [                1:0] credit_take,
     input logic [         QUBITS-1:0] build_valid,
     input logic [QUBITS*STAGED_W-1:0] build_data,
+    input logic [         QUBITS-1:0] build_valid_reg,
     input logic [       STAGED_W-1:0] staged_head,
     input logic [  STAGE_COUNT_W-1:0] staged_count,
     input logic                       drain,
@@ -38,7 +39,11 @@ module rqc_results_chk #(
   a_pop_nonempty :
   assert property (disable iff (!rst_n) pop |-> held != 0);
   a_stage_bound :
-  assert property (disable iff (!core_rst_n) staged_count + $countones(build_valid) <= STAGE_DEPTH);
+  assert property (disable iff (!core_rst_n) staged_count + $countones(
+      build_valid_reg
+  ) + $countones(
+      build_valid
+  ) <= STAGE_DEPTH);
 
   // Issue never takes a credit that is not free
   a_credit_free :
@@ -95,8 +100,8 @@ module rqc_results_chk #(
     end
   end
 
-  // Credit accounting: every free credit is a FIFO entry not held, staged or
-  // owed to a window still in flight
+  // Credit accounting: every free credit is a FIFO entry not held, staged,
+  // built or owed to a window still in flight
   always_ff @(posedge clk) begin
     if (!core_rst_n) begin
       in_flight <= 0;
@@ -109,7 +114,10 @@ module rqc_results_chk #(
   assert property (disable iff (!core_rst_n) in_flight >= 0);
   a_credits :
   assert property (disable iff (!rst_n || !core_rst_n)
-      int'(credits_free) == DEPTH - int'(held) - int'(staged_count) - in_flight);
+      int'(credits_free) == DEPTH - int'(held) - int'(staged_count) -
+          $countones(
+      build_valid_reg
+  ) - in_flight);
 
 endmodule
 
@@ -121,20 +129,21 @@ bind rqc_results rqc_results_chk #(
     .COUNT_W(COUNT_W),
     .STAGE_COUNT_W(STAGE_COUNT_W)
 ) u_rqc_results_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .core_rst_n  (core_rst_n),
-    .res_valid   (res_valid),
-    .credit_take (credit_take),
-    .build_valid (build_valid),
-    .build_data  (build_data),
-    .staged_head (staged_head),
-    .staged_count(staged_count),
-    .drain       (drain),
-    .pop         (pop),
-    .held        (held),
-    .credits_free(credits_free),
-    .rb_res_req  (rb_res_req),
-    .rb_res_ack  (rb_res_ack),
-    .result_reg  (result_reg)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .core_rst_n     (core_rst_n),
+    .res_valid      (res_valid),
+    .credit_take    (credit_take),
+    .build_valid    (build_valid),
+    .build_data     (build_data),
+    .build_valid_reg(build_valid_reg),
+    .staged_head    (staged_head),
+    .staged_count   (staged_count),
+    .drain          (drain),
+    .pop            (pop),
+    .held           (held),
+    .credits_free   (credits_free),
+    .rb_res_req     (rb_res_req),
+    .rb_res_ack     (rb_res_ack),
+    .result_reg     (result_reg)
 );
