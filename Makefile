@@ -251,6 +251,7 @@ PNR_UNITS ?= rqc_host_port rqc_calib_bank rqc_classical rqc_quantum_issue \
 rqc_flux_PNR_PARAMS := CHANNELS=2
 rqc_tone_synth_PNR_PARAMS := TONES=4
 rqc_timeline_PNR_PARAMS := XY_LINES=1 RO_LINES=0 FLUX_CHANNELS=1 ACQ_LINES=1 QUEUE_DEPTH=4
+rqc_results_PNR_PARAMS := RECORD_DEPTH=16 STATS_QUBITS=4
 rqc_acq_tone_PNR_LIST := rtl/rqc_readout.f
 pnr_list = $(or $($(1)_PNR_LIST),rtl/$(1).f)
 PNR_DIR = $(BUILD)/pnr/$(1)

@@ -820,6 +820,27 @@ FIFO.
    * - Status
      - out ``result_reg[16*16]``, ``results_busy``
 
+The unit has size parameters for layout runs at a reduced size. The
+specification holds at the defaults only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``RECORD_DEPTH``
+     - 32
+     - Records in the FIFO, credits, and the depth of the staging ring
+       (``STAGE_DEPTH``)
+   * - ``STATS_QUBITS``
+     - 16
+     - Qubits from 0 up with excited counts and IQ sums, the others read zero
+   * - ``HIST_BINS``
+     - 1,024
+     - Histogram bins, so ``COUNT`` bits of the bin above its width are
+       dropped and higher bins read zero
+
 A record is built in the cycle a tone with ``res_first`` and ``res_credit``
 reports. Its bits are the ``res_bit`` of every tone of ``res_mask`` that
 reports in that cycle, and its late and gap flags are the OR of theirs. The

@@ -10,11 +10,12 @@
 // moves that copy to the snapshot and leaves the windows since the marker
 // in the live sums.
 module rqc_iq_sums #(
-    parameter integer QUBITS  = `RQC_NUM_QUBITS,
-    parameter integer TONES   = `RQC_RO_TONES,
-    parameter integer VALUE_W = `RQC_ACQ_ACC_W,
-    parameter integer SUM_W   = `RQC_STATS_IQ_SUM_W,
-    parameter integer COUNT_W = `RQC_STATS_COUNT_W
+    parameter integer QUBITS       = `RQC_NUM_QUBITS,
+    parameter integer STATS_QUBITS = `RQC_NUM_QUBITS,
+    parameter integer TONES        = `RQC_RO_TONES,
+    parameter integer VALUE_W      = `RQC_ACQ_ACC_W,
+    parameter integer SUM_W        = `RQC_STATS_IQ_SUM_W,
+    parameter integer COUNT_W      = `RQC_STATS_COUNT_W
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -62,110 +63,116 @@ module rqc_iq_sums #(
 
   generate
     for (g = 0; g < QUBITS; g = g + 1) begin : g_tone
-      localparam integer LINE = g / TONES;
+      if (g < STATS_QUBITS) begin : g_sums
+        localparam integer LINE = g / TONES;
 
-      reg good_reg;
-      reg [VALUE_W-1:0] value_i_reg;
-      reg [VALUE_W-1:0] value_q_reg;
-      reg [SUM_W-1:0] mark_i_reg;
-      reg [SUM_W-1:0] mark_q_reg;
-      reg [SUM_W-1:0] snap_i_reg;
-      reg [SUM_W-1:0] snap_q_reg;
-      reg [COUNT_W-1:0] live_windows_reg;
-      reg [COUNT_W-1:0] mark_windows_reg;
-      reg [COUNT_W-1:0] snap_windows_reg;
-      wire [SUM_W-1:0] live_i;
-      wire [SUM_W-1:0] live_q;
+        reg good_reg;
+        reg [VALUE_W-1:0] value_i_reg;
+        reg [VALUE_W-1:0] value_q_reg;
+        reg [SUM_W-1:0] mark_i_reg;
+        reg [SUM_W-1:0] mark_q_reg;
+        reg [SUM_W-1:0] snap_i_reg;
+        reg [SUM_W-1:0] snap_q_reg;
+        reg [COUNT_W-1:0] live_windows_reg;
+        reg [COUNT_W-1:0] mark_windows_reg;
+        reg [COUNT_W-1:0] snap_windows_reg;
+        wire [SUM_W-1:0] live_i;
+        wire [SUM_W-1:0] live_q;
 
-      // Registered report
-      wire good = core_rst_n && res_valid[g] && !res_late[g] && !res_gap[g];
+        // Registered report
+        wire good = core_rst_n && res_valid[g] && !res_late[g] && !res_gap[g];
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          good_reg <= 1'b0;
-        end else begin
-          good_reg <= good;
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            good_reg <= 1'b0;
+          end else begin
+            good_reg <= good;
+          end
+          if (good) begin
+            value_i_reg <= res_i[VALUE_W*g+:VALUE_W];
+            value_q_reg <= res_q[VALUE_W*g+:VALUE_W];
+          end
         end
-        if (good) begin
-          value_i_reg <= res_i[VALUE_W*g+:VALUE_W];
-          value_q_reg <= res_q[VALUE_W*g+:VALUE_W];
+
+        // Live sums
+        rqc_iq_acc #(
+            .VALUE_W(VALUE_W),
+            .SUM_W  (SUM_W)
+        ) u_sum_i (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .add    (good_reg),
+            .restart(take_reg[LINE]),
+            .value  (value_i_reg),
+            .drop   (drop_reg[LINE]),
+            .other  (mark_i_reg),
+            .sum    (live_i)
+        );
+
+        rqc_iq_acc #(
+            .VALUE_W(VALUE_W),
+            .SUM_W  (SUM_W)
+        ) u_sum_q (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .add    (good_reg),
+            .restart(take_reg[LINE]),
+            .value  (value_q_reg),
+            .drop   (drop_reg[LINE]),
+            .other  (mark_q_reg),
+            .sum    (live_q)
+        );
+
+        // Copy at the last marker, and the snapshot
+        always @(posedge clk) begin
+          if (!rst_n || take_reg[LINE] || drop_reg[LINE]) begin
+            mark_i_reg       <= {SUM_W{1'b0}};
+            mark_q_reg       <= {SUM_W{1'b0}};
+            mark_windows_reg <= {COUNT_W{1'b0}};
+          end else if (copy_reg[LINE]) begin
+            mark_i_reg       <= live_i;
+            mark_q_reg       <= live_q;
+            mark_windows_reg <= live_windows_reg;
+          end
         end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            snap_i_reg       <= {SUM_W{1'b0}};
+            snap_q_reg       <= {SUM_W{1'b0}};
+            snap_windows_reg <= {COUNT_W{1'b0}};
+          end else if (take_reg[LINE]) begin
+            snap_i_reg       <= live_i;
+            snap_q_reg       <= live_q;
+            snap_windows_reg <= live_windows_reg;
+          end else if (drop_reg[LINE]) begin
+            snap_i_reg       <= mark_i_reg;
+            snap_q_reg       <= mark_q_reg;
+            snap_windows_reg <= mark_windows_reg;
+          end
+        end
+
+        // Window count
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            live_windows_reg <= {COUNT_W{1'b0}};
+          end else if (take_reg[LINE]) begin
+            live_windows_reg <= {{(COUNT_W - 1) {1'b0}}, good_reg};
+          end else if (drop_reg[LINE]) begin
+            live_windows_reg <= live_windows_reg - mark_windows_reg;
+          end else if (good_reg) begin
+            live_windows_reg <= live_windows_reg + ONE;
+          end
+        end
+
+        assign snap_i[SUM_W*g+:SUM_W] = snap_i_reg;
+        assign snap_q[SUM_W*g+:SUM_W] = snap_q_reg;
+        assign snap_windows[COUNT_W*g+:COUNT_W] = snap_windows_reg;
+      end else begin : g_none
+        assign snap_i[SUM_W*g+:SUM_W] = {SUM_W{1'b0}};
+        assign snap_q[SUM_W*g+:SUM_W] = {SUM_W{1'b0}};
+        assign snap_windows[COUNT_W*g+:COUNT_W] = {COUNT_W{1'b0}};
       end
-
-      // Live sums
-      rqc_iq_acc #(
-          .VALUE_W(VALUE_W),
-          .SUM_W  (SUM_W)
-      ) u_sum_i (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .add    (good_reg),
-          .restart(take_reg[LINE]),
-          .value  (value_i_reg),
-          .drop   (drop_reg[LINE]),
-          .other  (mark_i_reg),
-          .sum    (live_i)
-      );
-
-      rqc_iq_acc #(
-          .VALUE_W(VALUE_W),
-          .SUM_W  (SUM_W)
-      ) u_sum_q (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .add    (good_reg),
-          .restart(take_reg[LINE]),
-          .value  (value_q_reg),
-          .drop   (drop_reg[LINE]),
-          .other  (mark_q_reg),
-          .sum    (live_q)
-      );
-
-      // Copy at the last marker, and the snapshot
-      always @(posedge clk) begin
-        if (!rst_n || take_reg[LINE] || drop_reg[LINE]) begin
-          mark_i_reg       <= {SUM_W{1'b0}};
-          mark_q_reg       <= {SUM_W{1'b0}};
-          mark_windows_reg <= {COUNT_W{1'b0}};
-        end else if (copy_reg[LINE]) begin
-          mark_i_reg       <= live_i;
-          mark_q_reg       <= live_q;
-          mark_windows_reg <= live_windows_reg;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          snap_i_reg       <= {SUM_W{1'b0}};
-          snap_q_reg       <= {SUM_W{1'b0}};
-          snap_windows_reg <= {COUNT_W{1'b0}};
-        end else if (take_reg[LINE]) begin
-          snap_i_reg       <= live_i;
-          snap_q_reg       <= live_q;
-          snap_windows_reg <= live_windows_reg;
-        end else if (drop_reg[LINE]) begin
-          snap_i_reg       <= mark_i_reg;
-          snap_q_reg       <= mark_q_reg;
-          snap_windows_reg <= mark_windows_reg;
-        end
-      end
-
-      // Window count
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          live_windows_reg <= {COUNT_W{1'b0}};
-        end else if (take_reg[LINE]) begin
-          live_windows_reg <= {{(COUNT_W - 1) {1'b0}}, good_reg};
-        end else if (drop_reg[LINE]) begin
-          live_windows_reg <= live_windows_reg - mark_windows_reg;
-        end else if (good_reg) begin
-          live_windows_reg <= live_windows_reg + ONE;
-        end
-      end
-
-      assign snap_i[SUM_W*g+:SUM_W] = snap_i_reg;
-      assign snap_q[SUM_W*g+:SUM_W] = snap_q_reg;
-      assign snap_windows[COUNT_W*g+:COUNT_W] = snap_windows_reg;
     end
   endgenerate
 

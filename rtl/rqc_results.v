@@ -8,7 +8,10 @@
 // counts and the histogram, windows feed the IQ sums, and the host reads all
 // of them as one snapshot taken at a shot boundary.
 module rqc_results #(
-    parameter integer STAGE_DEPTH = `RQC_RECORD_DEPTH
+    parameter integer RECORD_DEPTH = `RQC_RECORD_DEPTH,
+    parameter integer STAGE_DEPTH  = RECORD_DEPTH,
+    parameter integer STATS_QUBITS = `RQC_NUM_QUBITS,
+    parameter integer HIST_BINS    = `RQC_HIST_BINS
 ) (
     input  wire                                      clk,
     input  wire                                      rst_n,
@@ -55,7 +58,7 @@ module rqc_results #(
   localparam integer SHOT_W = `RQC_REC_SHOT_W;
   localparam integer SHOTS_W = `RQC_SHOT_COUNT_W;
   localparam integer COUNT_W = `RQC_REC_COUNT_W;
-  localparam integer DEPTH = `RQC_RECORD_DEPTH;
+  localparam integer DEPTH = RECORD_DEPTH;
   localparam integer STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH[COUNT_W-1:0];
 
@@ -74,7 +77,7 @@ module rqc_results #(
   // Statistics
   localparam integer STATS_W = `RQC_STATS_COUNT_W;
   localparam integer IQ_W = `RQC_STATS_IQ_SUM_W;
-  localparam integer BIN_W = `RQC_HIST_BIN_W;
+  localparam integer BIN_W = $clog2(HIST_BINS);
   localparam integer HIST_CFG_W = 4 * `RQC_HIST_MAX_QUBITS + 4;
 
   integer q;
@@ -351,7 +354,10 @@ module rqc_results #(
   wire [STATS_W-1:0] snap_lost;
   wire [QUBITS*STATS_W-1:0] snap_excited;
 
-  rqc_shot_stats u_shot_stats (
+  rqc_shot_stats #(
+      .STATS_QUBITS(STATS_QUBITS),
+      .BIN_W       (BIN_W)
+  ) u_shot_stats (
       .clk         (clk),
       .rst_n       (rst_n),
       .core_rst_n  (core_rst_n),
@@ -385,10 +391,15 @@ module rqc_results #(
   );
 
   // Histogram, the host reads the frozen copy once the snapshot is ready
-  wire hist_read = rb_res_req && !rb_we && rb_addr[19:12] == PAGE_HIST && snap_ready;
+  localparam integer HIST_WORDS = HIST_BINS / 2;
+  localparam [9:0] HIST_LIMIT = HIST_WORDS[9:0];
+  wire hist_in_range = {1'b0, rb_addr[11:3]} < HIST_LIMIT;
+  wire hist_read = rb_res_req && !rb_we && rb_addr[19:12] == PAGE_HIST && hist_in_range && snap_ready;
   wire [2*STATS_W-1:0] hist_rdata;
 
-  rqc_histogram u_histogram (
+  rqc_histogram #(
+      .BINS(HIST_BINS)
+  ) u_histogram (
       .clk        (clk),
       .rst_n      (rst_n),
       .upd_valid  (hist_valid),
@@ -412,7 +423,9 @@ module rqc_results #(
   wire [QUBITS*IQ_W-1:0] snap_q;
   wire [QUBITS*STATS_W-1:0] snap_windows;
 
-  rqc_iq_sums u_iq_sums (
+  rqc_iq_sums #(
+      .STATS_QUBITS(STATS_QUBITS)
+  ) u_iq_sums (
       .clk         (clk),
       .rst_n       (rst_n),
       .core_rst_n  (core_rst_n),

@@ -8,11 +8,12 @@
 // tells the IQ sums when each feedline passes it, and sends a token down the
 // histogram pipeline right behind the last shot before it.
 module rqc_shot_stats #(
-    parameter integer QUBITS    = `RQC_NUM_QUBITS,
-    parameter integer TONES     = `RQC_RO_TONES,
-    parameter integer COUNT_W   = `RQC_STATS_COUNT_W,
-    parameter integer BIN_W     = `RQC_HIST_BIN_W,
-    parameter integer LAG_DEPTH = `RQC_STATS_LAG_DEPTH
+    parameter integer QUBITS       = `RQC_NUM_QUBITS,
+    parameter integer STATS_QUBITS = `RQC_NUM_QUBITS,
+    parameter integer TONES        = `RQC_RO_TONES,
+    parameter integer COUNT_W      = `RQC_STATS_COUNT_W,
+    parameter integer BIN_W        = `RQC_HIST_BIN_W,
+    parameter integer LAG_DEPTH    = `RQC_STATS_LAG_DEPTH
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -365,25 +366,29 @@ module rqc_shot_stats #(
     end
   end
 
-  // Excited counts
+  // Excited counts, for the qubits with statistics
   generate
     for (g = 0; g < QUBITS; g = g + 1) begin : g_excited
-      reg [COUNT_W-1:0] live_excited_reg;
-      reg [COUNT_W-1:0] snap_excited_reg;
+      if (g < STATS_QUBITS) begin : g_count
+        reg [COUNT_W-1:0] live_excited_reg;
+        reg [COUNT_W-1:0] snap_excited_reg;
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          live_excited_reg <= {COUNT_W{1'b0}};
-          snap_excited_reg <= {COUNT_W{1'b0}};
-        end else if (token_go) begin
-          live_excited_reg <= {COUNT_W{1'b0}};
-          snap_excited_reg <= live_excited_reg;
-        end else if (shot_go && s_bits_reg[g]) begin
-          live_excited_reg <= live_excited_reg + ONE;
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            live_excited_reg <= {COUNT_W{1'b0}};
+            snap_excited_reg <= {COUNT_W{1'b0}};
+          end else if (token_go) begin
+            live_excited_reg <= {COUNT_W{1'b0}};
+            snap_excited_reg <= live_excited_reg;
+          end else if (shot_go && s_bits_reg[g]) begin
+            live_excited_reg <= live_excited_reg + ONE;
+          end
         end
-      end
 
-      assign snap_excited[COUNT_W*g+:COUNT_W] = snap_excited_reg;
+        assign snap_excited[COUNT_W*g+:COUNT_W] = snap_excited_reg;
+      end else begin : g_none
+        assign snap_excited[COUNT_W*g+:COUNT_W] = {COUNT_W{1'b0}};
+      end
     end
   endgenerate
 
