@@ -1008,10 +1008,10 @@ Shots are numbered from zero after ``rst_n`` in the order they close, so shot
 window belongs to one shot of its feedline, the one that line order gives: a
 window queued before a marker on its acquisition queue belongs to the shot that
 marker closes. The record's shot index, the shot bits, the excited counts, the
-histogram and the IQ sums all use that shot. A marker passes once every window
-queued before it has reported, so a window that reports in the cycle of its
-feedline's marker belongs to the shot the marker closes, and a window that
-reports after it belongs to a later shot.
+histogram and the IQ sums all use that shot. A marker passes no earlier than
+the cycle in which the last window queued before it reports, so a window can
+report in the cycle of the marker that closes its shot, and a window that
+reports after its feedline's marker belongs to a later shot.
 
 Each feedline keeps, per tone, the bit of the last window of that tone in the
 shot, or 0 if there is none. When the marker passes, these eight bits are the

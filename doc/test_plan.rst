@@ -523,6 +523,11 @@ Results
    * - CLEAR, the lag limit, core reset and ``rst_n``
      - ``results_stats: clear``, ``lag_limit``, ``core_reset_keeps_statistics``,
        ``reset_clears``
+   * - A window in its marker's cycle counts in the closing shot, also at a
+       snapshot boundary
+     - ``results_stats: window_in_marker_cycle``
+   * - A stopped, drained block ends a waiting snapshot at its last marker
+     - ``results_stats: drained_snapshot``
 
 .. list-table::
    :header-rows: 1
