@@ -956,6 +956,11 @@ The results window holds:
      - SHOT_COUNT
      - RO
      - [31:0] shots closed since ``rst_n``
+   * - 0x138
+     - RECORD_DROPS
+     - RO
+     - [31:0] records dropped for lack of credit since ``rst_n``, kept through
+       a core reset
 
 A record is written for every window, one per window per feedline, in window
 order.
@@ -984,8 +989,8 @@ order.
 
 The FIFO holds 32 records. Issue takes one credit per window it writes and
 the credit returns when the host pops the record. A window written with no
-credit left still runs, but its record is dropped, counted and reported as
-RECORD_DROP. At the end of a core reset the free credit count is set to the
+credit left still runs, but its record is dropped, counted in RECORD_DROPS
+when the window reports, and reported as RECORD_DROP. At the end of a core reset the free credit count is set to the
 FIFO's free entries, and records of windows cancelled by the reset are never
 written.
 

@@ -415,6 +415,8 @@
 
 // Results window offsets of the statistics
 `define RQC_RES_SNAP_SHOTS    12'h130
+`define RQC_RES_RECORD_DROPS  12'h138
+`define RQC_RES_DROPS_W       32
 `define RQC_RES_EXCITED_STRIDE 12'h008
 `define RQC_RES_IQ_STRIDE     12'h020
 `define RQC_RES_IQ_I          12'h000

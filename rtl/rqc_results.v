@@ -168,6 +168,32 @@ module rqc_results #(
     end
   end
 
+  // Records dropped for lack of credit. The drops of a cycle are registered
+  // first and counted in the next cycle, so the count stays off the report
+  // path.
+  localparam integer DROP_COUNT_W = $clog2(QUBITS + 1);
+
+  reg [QUBITS-1:0] drop_reg;
+  reg [DROP_COUNT_W-1:0] drop_count;
+  reg [`RQC_RES_DROPS_W-1:0] record_drops;
+
+  always @(*) begin : drops
+    drop_count = {DROP_COUNT_W{1'b0}};
+    for (q = 0; q < QUBITS; q = q + 1) begin
+      drop_count = drop_count + {{(DROP_COUNT_W - 1) {1'b0}}, drop_reg[q]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_reg     <= {QUBITS{1'b0}};
+      record_drops <= {`RQC_RES_DROPS_W{1'b0}};
+    end else begin
+      drop_reg <= {QUBITS{core_rst_n}} & res_valid & res_first & ~res_credit;
+      record_drops <= record_drops + {{(`RQC_RES_DROPS_W - DROP_COUNT_W) {1'b0}}, drop_count};
+    end
+  end
+
   // Built records are registered before staging, with the rank of each among
   // the records of its feedline and the count per feedline, because placing
   // up to sixteen of them in the ring takes the whole cycle.
@@ -501,6 +527,7 @@ module rqc_results #(
             read_data[`RQC_RES_COUNT_FREE] = credits_free;
           end
           `RQC_RES_SHOT_COUNT: read_data[SHOTS_W-1:0] = shot_count;
+          `RQC_RES_RECORD_DROPS: read_data[`RQC_RES_DROPS_W-1:0] = record_drops;
           `RQC_RES_HIST_CFG: read_data[HIST_CFG_W-1:0] = hist_cfg_reg;
           `RQC_RES_SNAPSHOT: read_data = snapshot_word;
           `RQC_RES_SNAP_SHOTS: begin

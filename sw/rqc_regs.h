@@ -183,6 +183,7 @@
 #define RQC_RES_HIST_CFG            0x120u
 #define RQC_RES_SNAPSHOT            0x128u
 #define RQC_RES_SNAP_SHOTS          0x130u
+#define RQC_RES_RECORD_DROPS        0x138u
 #define RQC_RES_EXCITED             0x200u
 #define RQC_RES_EXCITED_STRIDE      0x008u
 #define RQC_RES_IQ_SUM              0x400u

@@ -19,6 +19,7 @@ RECORD_LO = BASE + 0x100
 RECORD_HI = BASE + 0x108
 RECORD_COUNT = BASE + 0x110
 SHOT_COUNT = BASE + 0x118
+RECORD_DROPS = BASE + 0x138
 HISTOGRAM = 0x06000
 CORE_RUNNING = 1
 
@@ -41,6 +42,7 @@ class Expected:
         self.line_shots = [0, 0]
         self.shot_count = 0
         self.version = 0
+        self.drops = 0
 
     def core_reset(self):
         self.results = [0] * QUBITS
@@ -59,6 +61,8 @@ class Expected:
             seq = ((self.results[q] >> 8) + 1) & 0xFF
             self.results[q] = r["bit"] | r["late"] << 1 | r["gap"] << 2 | seq << 8
         for q, r in sorted(reports.items()):
+            if r["first"] and not r["credit"]:
+                self.drops += 1
             if not (r["first"] and r["credit"]):
                 continue
             line = q // TONES
@@ -190,6 +194,8 @@ class Bench:
         assert int(self.dut.credits_free.value) == self.model.free
         shots = await self.access(SHOT_COUNT)
         assert shots == self.model.shot_count, f"shots {shots}, expected {self.model.shot_count}"
+        drops = await self.access(RECORD_DROPS)
+        assert drops == self.model.drops, f"record drops {drops}, expected {self.model.drops}"
 
     async def check_results(self):
         for q in range(QUBITS):
