@@ -6,7 +6,8 @@ usage: eq_job.py TOP REFERENCE BUDGET LIBERTY..
 The clocks are clk and every bit of lane_clk that the reference declares.
 Units behind the power manager get their gated lane clocks on lane_clk ports,
 and eqcheck only takes several clocks with the control rule off, so glitches
-on clocks and resets go unchecked for those units.
+on clocks and resets go unchecked for units with more than one. The readout
+has lane clocks only.
 """
 
 import re
@@ -29,8 +30,8 @@ def clocks(reference):
         else:
             high, low = int(match.group(1)), int(match.group(2))
             found += [f"{name}[{bit}]" for bit in range(low, high + 1)]
-    if "clk" not in found:
-        sys.exit(f"eq_job: {reference} declares no input clk")
+    if not found:
+        sys.exit(f"eq_job: {reference} declares neither clk nor lane_clk")
     return found
 
 
