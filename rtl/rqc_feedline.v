@@ -1,59 +1,59 @@
 `include "rqc_defs.vh"
 
-// One feedline of eight acquisition tones on its own lane clock.
+// One feedline of up to eight acquisition tones on its own lane clock.
 // Windows that run go to their tone, and muted ones (late or too close) only
 // wait in small per-tone slots until their end, so both report in W + 9. We
 // keep the latest report cycle of every window seen so far and let a shot
 // marker out one cycle after the reports of all windows that entered before it.
 module rqc_feedline #(
+    parameter integer TONES = `RQC_RO_TONES,
     parameter integer SEL_BASE = 80,
     parameter integer MUTED_DEPTH = 2,
     parameter integer MARKER_DEPTH = 4
 ) (
-    input  wire                                       clk,
-    input  wire                                       core_rst_n,
-    input  wire [                    `RQC_TIME_W-1:0] timebase,
-    input  wire [                 4*2*`RQC_ADC_W-1:0] adc,
-    input  wire [               `RQC_RO_TONES*32-1:0] acc,
-    input  wire [               `RQC_RO_TONES*32-1:0] freq,
+    input  wire                               clk,
+    input  wire                               core_rst_n,
+    input  wire [            `RQC_TIME_W-1:0] timebase,
+    input  wire [         4*2*`RQC_ADC_W-1:0] adc,
+    input  wire [               TONES*32-1:0] acc,
+    input  wire [               TONES*32-1:0] freq,
     // windows and markers
-    input  wire [                  `RQC_RO_TONES-1:0] win_valid,
-    input  wire [                `RQC_RO_TONES*2-1:0] win_pos,
-    input  wire [   `RQC_RO_TONES*`RQC_WIN_LEN_W-1:0] win_len,
-    input  wire [`RQC_RO_TONES*`RQC_WIN_WSTART_W-1:0] win_wstart,
-    input  wire [                  `RQC_RO_TONES-1:0] win_late,
-    input  wire [                  `RQC_RO_TONES-1:0] win_gap,
-    input  wire [                  `RQC_RO_TONES-1:0] win_first,
-    input  wire [                `RQC_RO_TONES*8-1:0] win_mask,
-    input  wire [                  `RQC_RO_TONES-1:0] win_credit,
-    input  wire                                       marker_valid,
+    input  wire [                  TONES-1:0] win_valid,
+    input  wire [                TONES*2-1:0] win_pos,
+    input  wire [   TONES*`RQC_WIN_LEN_W-1:0] win_len,
+    input  wire [TONES*`RQC_WIN_WSTART_W-1:0] win_wstart,
+    input  wire [                  TONES-1:0] win_late,
+    input  wire [                  TONES-1:0] win_gap,
+    input  wire [                  TONES-1:0] win_first,
+    input  wire [                TONES*8-1:0] win_mask,
+    input  wire [                  TONES-1:0] win_credit,
+    input  wire                               marker_valid,
     // calibration
-    input  wire [      `RQC_RO_TONES*`RQC_DISC_W-1:0] disc_cos,
-    input  wire [      `RQC_RO_TONES*`RQC_DISC_W-1:0] disc_sin,
-    input  wire [  `RQC_RO_TONES*`RQC_DISC_THR_W-1:0] disc_thr,
+    input  wire [      TONES*`RQC_DISC_W-1:0] disc_cos,
+    input  wire [      TONES*`RQC_DISC_W-1:0] disc_sin,
+    input  wire [  TONES*`RQC_DISC_THR_W-1:0] disc_thr,
     // lane memory bus
-    input  wire                                       lmem_req,
-    input  wire                                       lmem_we,
-    input  wire [                `RQC_LMEM_SEL_W-1:0] lmem_sel,
-    input  wire [               `RQC_LMEM_ADDR_W-1:0] lmem_addr,
-    input  wire [               `RQC_LMEM_DATA_W-1:0] lmem_wdata,
-    output reg  [               `RQC_LMEM_DATA_W-1:0] lmem_rdata,
+    input  wire                               lmem_req,
+    input  wire                               lmem_we,
+    input  wire [        `RQC_LMEM_SEL_W-1:0] lmem_sel,
+    input  wire [       `RQC_LMEM_ADDR_W-1:0] lmem_addr,
+    input  wire [       `RQC_LMEM_DATA_W-1:0] lmem_wdata,
+    output reg  [       `RQC_LMEM_DATA_W-1:0] lmem_rdata,
     // results
-    output reg  [                  `RQC_RO_TONES-1:0] res_valid,
-    output reg  [                  `RQC_RO_TONES-1:0] res_bit,
-    output reg  [                  `RQC_RO_TONES-1:0] res_late,
-    output reg  [                  `RQC_RO_TONES-1:0] res_gap,
-    output reg  [   `RQC_RO_TONES*`RQC_ACQ_ACC_W-1:0] res_i,
-    output reg  [   `RQC_RO_TONES*`RQC_ACQ_ACC_W-1:0] res_q,
-    output reg  [      `RQC_RO_TONES*`RQC_TIME_W-1:0] res_time,
-    output reg  [                  `RQC_RO_TONES-1:0] res_first,
-    output reg  [                `RQC_RO_TONES*8-1:0] res_mask,
-    output reg  [                  `RQC_RO_TONES-1:0] res_credit,
-    output reg                                        res_marker,
-    output reg                                        busy
+    output reg  [                  TONES-1:0] res_valid,
+    output reg  [                  TONES-1:0] res_bit,
+    output reg  [                  TONES-1:0] res_late,
+    output reg  [                  TONES-1:0] res_gap,
+    output reg  [   TONES*`RQC_ACQ_ACC_W-1:0] res_i,
+    output reg  [   TONES*`RQC_ACQ_ACC_W-1:0] res_q,
+    output reg  [      TONES*`RQC_TIME_W-1:0] res_time,
+    output reg  [                  TONES-1:0] res_first,
+    output reg  [                TONES*8-1:0] res_mask,
+    output reg  [                  TONES-1:0] res_credit,
+    output reg                                res_marker,
+    output reg                                busy
 );
 
-  localparam integer TONES = `RQC_RO_TONES;
   localparam integer ADC_BUS_W = 4 * 2 * `RQC_ADC_W;
   localparam integer LEN_W = `RQC_WIN_LEN_W;
   localparam integer WSTART_W = `RQC_WIN_WSTART_W;

@@ -3,56 +3,57 @@
 // Readout: two feedlines of eight tones, each on its own lane clock.
 // We only split the packed buses per feedline here. Each feedline integrates
 // its windows against the kernels of the readout-drive accumulators and
-// reports per-tone results and its shot markers.
+// reports per-tone results and its shot markers. LINES and TONES shrink the
+// unit for layout runs, and the full size is the default.
 module rqc_readout #(
+    parameter integer LINES        = `RQC_NUM_ACQ_LINES,
+    parameter integer TONES        = `RQC_RO_TONES,
     parameter integer MUTED_DEPTH  = 2,
     parameter integer MARKER_DEPTH = 4
 ) (
-    input  wire [               `RQC_NUM_ACQ_LINES-1:0] lane_clk,
-    input  wire                                         core_rst_n,
-    input  wire [                      `RQC_TIME_W-1:0] timebase,
-    input  wire [`RQC_NUM_ACQ_LINES*4*2*`RQC_ADC_W-1:0] adc_data,
-    input  wire [               `RQC_NUM_QUBITS*32-1:0] ro_acc,
-    input  wire [               `RQC_NUM_QUBITS*32-1:0] ro_freq,
+    input  wire [                        LINES-1:0] lane_clk,
+    input  wire                                     core_rst_n,
+    input  wire [                  `RQC_TIME_W-1:0] timebase,
+    input  wire [         LINES*4*2*`RQC_ADC_W-1:0] adc_data,
+    input  wire [               LINES*TONES*32-1:0] ro_acc,
+    input  wire [               LINES*TONES*32-1:0] ro_freq,
     // windows and markers
-    input  wire [                  `RQC_NUM_QUBITS-1:0] win_valid,
-    input  wire [                `RQC_NUM_QUBITS*2-1:0] win_pos,
-    input  wire [   `RQC_NUM_QUBITS*`RQC_WIN_LEN_W-1:0] win_len,
-    input  wire [`RQC_NUM_QUBITS*`RQC_WIN_WSTART_W-1:0] win_wstart,
-    input  wire [                  `RQC_NUM_QUBITS-1:0] win_late,
-    input  wire [                  `RQC_NUM_QUBITS-1:0] win_gap,
-    input  wire [                  `RQC_NUM_QUBITS-1:0] win_first,
-    input  wire [                `RQC_NUM_QUBITS*8-1:0] win_mask,
-    input  wire [                  `RQC_NUM_QUBITS-1:0] win_credit,
-    input  wire [               `RQC_NUM_ACQ_LINES-1:0] marker_valid,
+    input  wire [                  LINES*TONES-1:0] win_valid,
+    input  wire [                LINES*TONES*2-1:0] win_pos,
+    input  wire [   LINES*TONES*`RQC_WIN_LEN_W-1:0] win_len,
+    input  wire [LINES*TONES*`RQC_WIN_WSTART_W-1:0] win_wstart,
+    input  wire [                  LINES*TONES-1:0] win_late,
+    input  wire [                  LINES*TONES-1:0] win_gap,
+    input  wire [                  LINES*TONES-1:0] win_first,
+    input  wire [                LINES*TONES*8-1:0] win_mask,
+    input  wire [                  LINES*TONES-1:0] win_credit,
+    input  wire [                        LINES-1:0] marker_valid,
     // calibration
-    input  wire [      `RQC_NUM_QUBITS*`RQC_DISC_W-1:0] disc_cos,
-    input  wire [      `RQC_NUM_QUBITS*`RQC_DISC_W-1:0] disc_sin,
-    input  wire [  `RQC_NUM_QUBITS*`RQC_DISC_THR_W-1:0] disc_thr,
+    input  wire [      LINES*TONES*`RQC_DISC_W-1:0] disc_cos,
+    input  wire [      LINES*TONES*`RQC_DISC_W-1:0] disc_sin,
+    input  wire [  LINES*TONES*`RQC_DISC_THR_W-1:0] disc_thr,
     // lane memory bus
-    input  wire                                         lmem_req,
-    input  wire                                         lmem_we,
-    input  wire [                  `RQC_LMEM_SEL_W-1:0] lmem_sel,
-    input  wire [                 `RQC_LMEM_ADDR_W-1:0] lmem_addr,
-    input  wire [                 `RQC_LMEM_DATA_W-1:0] lmem_wdata,
-    output wire [                 `RQC_LMEM_DATA_W-1:0] lmem_rdata,
+    input  wire                                     lmem_req,
+    input  wire                                     lmem_we,
+    input  wire [              `RQC_LMEM_SEL_W-1:0] lmem_sel,
+    input  wire [             `RQC_LMEM_ADDR_W-1:0] lmem_addr,
+    input  wire [             `RQC_LMEM_DATA_W-1:0] lmem_wdata,
+    output wire [             `RQC_LMEM_DATA_W-1:0] lmem_rdata,
     // results
-    output wire [                  `RQC_NUM_QUBITS-1:0] res_valid,
-    output wire [                  `RQC_NUM_QUBITS-1:0] res_bit,
-    output wire [                  `RQC_NUM_QUBITS-1:0] res_late,
-    output wire [                  `RQC_NUM_QUBITS-1:0] res_gap,
-    output wire [   `RQC_NUM_QUBITS*`RQC_ACQ_ACC_W-1:0] res_i,
-    output wire [   `RQC_NUM_QUBITS*`RQC_ACQ_ACC_W-1:0] res_q,
-    output wire [      `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time,
-    output wire [                  `RQC_NUM_QUBITS-1:0] res_first,
-    output wire [                `RQC_NUM_QUBITS*8-1:0] res_mask,
-    output wire [                  `RQC_NUM_QUBITS-1:0] res_credit,
-    output wire [               `RQC_NUM_ACQ_LINES-1:0] res_marker,
-    output wire [               `RQC_NUM_ACQ_LINES-1:0] busy
+    output wire [                  LINES*TONES-1:0] res_valid,
+    output wire [                  LINES*TONES-1:0] res_bit,
+    output wire [                  LINES*TONES-1:0] res_late,
+    output wire [                  LINES*TONES-1:0] res_gap,
+    output wire [   LINES*TONES*`RQC_ACQ_ACC_W-1:0] res_i,
+    output wire [   LINES*TONES*`RQC_ACQ_ACC_W-1:0] res_q,
+    output wire [      LINES*TONES*`RQC_TIME_W-1:0] res_time,
+    output wire [                  LINES*TONES-1:0] res_first,
+    output wire [                LINES*TONES*8-1:0] res_mask,
+    output wire [                  LINES*TONES-1:0] res_credit,
+    output wire [                        LINES-1:0] res_marker,
+    output wire [                        LINES-1:0] busy
 );
 
-  localparam integer LINES = `RQC_NUM_ACQ_LINES;
-  localparam integer TONES = `RQC_RO_TONES;
   localparam integer ADC_BUS_W = 4 * 2 * `RQC_ADC_W;
   localparam integer LEN_W = `RQC_WIN_LEN_W;
   localparam integer WSTART_W = `RQC_WIN_WSTART_W;
@@ -72,7 +73,8 @@ module rqc_readout #(
       localparam integer Q0 = TONES * l;
 
       rqc_feedline #(
-          .SEL_BASE    (SEL_WEIGHT + Q0),
+          .TONES       (TONES),
+          .SEL_BASE    (SEL_WEIGHT + `RQC_RO_TONES * l),
           .MUTED_DEPTH (MUTED_DEPTH),
           .MARKER_DEPTH(MARKER_DEPTH)
       ) u_feedline (
@@ -117,7 +119,17 @@ module rqc_readout #(
     end
   endgenerate
 
-  // Both registers are zero unless their feedline was read two cycles ago
-  assign lmem_rdata = line_rdata[0] | line_rdata[1];
+  // Every register is zero unless its feedline was read two cycles ago
+  reg [WORD_W-1:0] rdata_any;
+  integer n;
+
+  always @(*) begin
+    rdata_any = {WORD_W{1'b0}};
+    for (n = 0; n < LINES; n = n + 1) begin
+      rdata_any = rdata_any | line_rdata[n];
+    end
+  end
+
+  assign lmem_rdata = rdata_any;
 
 endmodule

@@ -98,27 +98,28 @@ module rqc_acq_sample_chk (
 endmodule
 
 module rqc_feedline_chk #(
+    parameter int TONES = 8,
     parameter int SEL_BASE = 80
 ) (
-    input logic         clk,
-    input logic         core_rst_n,
-    input logic [  7:0] muted_overflow,
-    input logic [  7:0] tone_busy,
-    input logic         muted_any,
-    input logic [  2:0] group_used,
-    input logic [  7:0] res_valid,
-    input logic         res_marker,
-    input logic         busy,
-    input logic         lmem_req,
-    input logic         lmem_we,
-    input logic [  6:0] lmem_sel,
-    input logic [127:0] lmem_rdata
+    input logic             clk,
+    input logic             core_rst_n,
+    input logic [TONES-1:0] muted_overflow,
+    input logic [TONES-1:0] tone_busy,
+    input logic             muted_any,
+    input logic [      2:0] group_used,
+    input logic [TONES-1:0] res_valid,
+    input logic             res_marker,
+    input logic             busy,
+    input logic             lmem_req,
+    input logic             lmem_we,
+    input logic [      6:0] lmem_sel,
+    input logic [    127:0] lmem_rdata
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
-  wire host_read = lmem_req && !lmem_we && lmem_sel >= SEL_BASE && lmem_sel < SEL_BASE + 8;
+  wire host_read = lmem_req && !lmem_we && lmem_sel >= SEL_BASE && lmem_sel < SEL_BASE + TONES;
 
   // Every muted window finds a slot
   a_muted_room :
@@ -168,6 +169,7 @@ bind rqc_acq_sample rqc_acq_sample_chk u_rqc_acq_sample_chk (
 );
 
 bind rqc_feedline rqc_feedline_chk #(
+    .TONES   (TONES),
     .SEL_BASE(SEL_BASE)
 ) u_rqc_feedline_chk (
     .clk           (clk),
