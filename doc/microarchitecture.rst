@@ -703,6 +703,11 @@ discriminator. A window presented in cycle ``E`` starts in ADC cycle
 the ADC cycle of its last sample, so the result register is seen from
 ``W + 10``.
 
+The parameters ``LINES`` and ``TONES`` set the number of feedlines and of
+tones per feedline. They default to the full size of two and eight, and the
+layout runs use one feedline of one tone. Tone ``t`` of feedline ``l`` keeps
+its weight select ``80 + 8l + t`` at any size.
+
 .. list-table::
    :header-rows: 1
 
@@ -748,33 +753,114 @@ is an ADC cycle of the window and ``j = c - S``:
 
    * - Cycle
      - Step
-   * - ``S - 3 + j``
+   * - ``E``, ``E + 1``
+     - Frequency taken, then the look-ahead step ``(20 + k) f`` of sample ``k``
+   * - ``S - 4 + j``
      - Read weight word ``((m0 - p0) >> 2) + j`` (``p0`` the start position),
-       up to ``W - 2``. Words past 255 repeat weight 1,023
-   * - ``c - 4``
-     - Phase ``acc + (16 + k) f`` for sample ``k``, which is the phase of
+       up to ``W - 3``. Words past 255 repeat weight 1,023
+   * - ``c - 5``
+     - Phase ``acc + (20 + k) f`` for sample ``k``, which is the phase of
        cycle ``c`` because the accumulator advances by ``4 f`` a cycle
-   * - ``c - 3`` to ``c - 1``
+   * - ``c - 4`` to ``c - 2``
      - Sine and cosine
+   * - ``c - 1``
+     - Kernel sums, rounded
    * - ``c``
      - Kernel, zero for samples outside the window
    * - ``c + 1``, ``c + 2``, ``c + 3``
      - ADC products, sum and shift, integration
-   * - ``W + 6``, ``W + 7``, ``W + 8``
-     - Discriminator operands, split rotation products, join and compare into
-       the result registers
+   * - ``W + 6``
+     - Discriminator operands, with the tone's rotation and threshold
+   * - ``W + 7``, ``W + 8``
+     - Split rotation products, then join and compare into the result
+       registers
 
 The lookahead needs the frequency to stay put from ``E`` to ``W``, which holds
 because a commit and a SYNC both wait for the block to drain.
 
+Timing
+~~~~~~
+
+We took the long paths of the unit apart as follows, and none of these
+stages adds a cycle between the last sample and the result register. The
+slack they reach is in Synthesis and layout, under Measured results.
+
+- The kernel takes two cycles, the sums of the weight and trig products in
+  ``c - 1`` and the window mask in ``c``. The extra cycle sits in the lead
+  from capture to the first ADC cycle, so the phase is formed at ``c - 5``
+  and the weights are read from ``S - 4``. The last sample still meets its
+  kernel in ``W``.
+- The sine term of ``k_Q`` is summed with the sine inverted and ``w_I`` added,
+  because ``w (~s) + w = -w s``. The rotation in the discriminator does the
+  same with ``Q``. Synthesis built the difference as the slower of the two
+  paths and the sum as one adder tree.
+- The discriminator takes the rotation and threshold into registers with its
+  operands in ``W + 6``, instead of multiplying the calibration ports
+  directly, which arrive a quarter of the period late.
+- The feedline registers the timebase and subtracts ``J + 7`` cycles instead
+  of ``J + 8`` to get the window time. The lane clock runs from a window's
+  capture to its report, so the register always holds the previous cycle.
+- Muted slots keep a registered flag for a zero count, so the report choice
+  does not wait for an 11-bit compare.
+- The report horizon registers each tone's window length as it arrives and
+  finds the longest in a balanced tree a cycle later. The horizon then counts
+  from a lead of 14 instead of 15, and markers wait one more register stage,
+  so markers leave in the same cycle as before.
+
+The two cycles between the integrator and the discriminator (``W + 4`` and
+``W + 5``) are still spare. They can take a further discriminator stage
+without moving the result.
+
+Weights and operands
+~~~~~~~~~~~~~~~~~~~~
+
 The single weight bank relies on the window gap rule. A running window must
 start at least 16 samples after the last sample of the previous running window
 on its tone, which the timeline ensures by muting closer windows, and a bound
-assertion checks it. Muted windows (late or gap) read no weights. They wait in
-two slots per tone (``MUTED_DEPTH``) and report at their own ``W + 9`` with
-``I = Q = 0`` and bit 0. A muted result that meets another result of its tone
-in the same cycle waits for the next free cycle, and an assertion flags a
-muted window that finds both slots of its tone in use.
+assertion checks it. Muted windows (late or gap) read no weights.
+
+The weight RAM chip select is asserted for host accesses and for window reads
+of words that hold a weight in use, so each window reads the words of weights
+``m0`` to ``min(m0 + N - 1, 1023)`` once each. The two-word window would also
+touch the word before ``m0`` when ``((m0 - p0) & 3) + p0 >= 4``, and the word
+after the last weight when ``((m0 - p0) & 3) + pl < 4`` (``pl`` the position
+of the last sample). Those words only reach lanes outside the window, so they
+are taken as zero and the RAM stays deselected. For example, a window with
+``m0 = 5`` at position 3 would have read word 0 for weights 2 and 3, which
+fall before its first sample.
+
+Every multiplier sees zero operands outside the cycle that uses it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Multiplier
+     - Operands
+     - Held at zero by
+   * - Kernel sums
+     - weights, sine and cosine
+     - the weight registers, which load zero outside the kernel-sum cycles,
+       and gates on the trig values
+   * - ADC products
+     - kernel, ADC sample
+     - the kernel registers, which load zero outside the window, and gates on
+       the ADC sample
+   * - Rotation
+     - ``I``, ``Q``, rotation
+     - gates on the registered operands outside the rotate cycle
+
+The step multiply ``(20 + k) f`` is by a constant and runs once per window.
+
+The unit has no free-running clock input, so every register and weight RAM
+is behind a lane clock gate and an idle feedline clocks nothing.
+
+Results and markers
+~~~~~~~~~~~~~~~~~~~
+
+Muted windows wait in two slots per tone (``MUTED_DEPTH``) and report at their
+own ``W + 9`` with ``I = Q = 0`` and bit 0. A muted result that meets another
+result of its tone in the same cycle waits for the next free cycle, and an
+assertion flags a muted window that finds both slots of its tone in use.
 
 Each feedline keeps the latest report cycle of all windows presented so far.
 A marker presented in cycle ``E`` leaves one cycle after the report cycle of
@@ -785,10 +871,9 @@ group, which only makes it later.
 
 ``busy`` is registered: it is high in every cycle that follows a cycle with a
 window, marker, muted slot, pipeline stage or result register in use, or with
-a window or marker presented. The weight RAM chip select is asserted only for
-weight reads of a running window and for host accesses. Host read data is
-registered per feedline in the second cycle after the request, and
-``lmem_rdata`` is the OR of the two feedline registers.
+a window or marker presented. Host read data is registered per feedline in
+the second cycle after the request, and ``lmem_rdata`` is the OR of the
+feedline registers.
 
 Results
 -------

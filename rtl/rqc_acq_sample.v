@@ -2,9 +2,10 @@
 
 // One sample position of an acquisition tone: phase, kernel and ADC product.
 // We add the look-ahead step to the drive tone's accumulator, take sine and
-// cosine, form the rounded kernel from the weight and multiply it with the ADC
-// sample. Each register only moves when its stage holds a token, so an idle
-// tone keeps every multiplier input still.
+// cosine, form the rounded kernel sums from the weight a cycle ahead, mask
+// them into the kernel and multiply it with the ADC sample. Every multiplier
+// sees zero operands outside the cycle its stage holds a token, so an idle
+// tone keeps them quiet.
 module rqc_acq_sample #(
     parameter [31:0] STEP = 16
 ) (
@@ -14,6 +15,7 @@ module rqc_acq_sample #(
     input  wire                          phase_load,
     input  wire [                  31:0] acc,
     input  wire                          sincos_en,
+    input  wire                          kernel_sum_valid,
     input  wire                          kernel_valid,
     input  wire [   2*`RQC_WEIGHT_W-1:0] weight,
     input  wire                          product_valid,
@@ -55,24 +57,45 @@ module rqc_acq_sample #(
       .cos  (cos)
   );
 
-  // Kernel
+  // Kernel sums, one cycle ahead of the kernel
+  // The weights arrive as zero outside the sum cycle, and the trig values are
+  // gated here. The sine term of kernel_q is added with the sine inverted,
+  // because w ~s + w equals -w s and a sum of products is faster than a
+  // difference.
+  wire [TRIG_W-1:0] cos_gated = kernel_sum_valid ? cos : {TRIG_W{1'b0}};
+  wire [TRIG_W-1:0] sin_gated = kernel_sum_valid ? sin : {TRIG_W{1'b0}};
+  wire [TRIG_W-1:0] sin_inverted = kernel_sum_valid ? ~sin : {TRIG_W{1'b0}};
   wire signed [KERNEL_SUM_W-1:0] weight_i = $signed(
       {{(KERNEL_SUM_W - WEIGHT_W) {weight[WEIGHT_W-1]}}, weight[WEIGHT_W-1:0]}
   );
   wire signed [KERNEL_SUM_W-1:0] weight_q = $signed(
       {{(KERNEL_SUM_W - WEIGHT_W) {weight[2*WEIGHT_W-1]}}, weight[2*WEIGHT_W-1:WEIGHT_W]}
   );
-  wire signed [KERNEL_SUM_W-1:0] sin_value = $signed(
-      {{(KERNEL_SUM_W - TRIG_W) {sin[TRIG_W-1]}}, sin}
-  );
   wire signed [KERNEL_SUM_W-1:0] cos_value = $signed(
-      {{(KERNEL_SUM_W - TRIG_W) {cos[TRIG_W-1]}}, cos}
+      {{(KERNEL_SUM_W - TRIG_W) {cos_gated[TRIG_W-1]}}, cos_gated}
+  );
+  wire signed [KERNEL_SUM_W-1:0] sin_value = $signed(
+      {{(KERNEL_SUM_W - TRIG_W) {sin_gated[TRIG_W-1]}}, sin_gated}
+  );
+  wire signed [KERNEL_SUM_W-1:0] sin_inverted_value = $signed(
+      {{(KERNEL_SUM_W - TRIG_W) {sin_inverted[TRIG_W-1]}}, sin_inverted}
   );
   wire signed [KERNEL_SUM_W-1:0] kernel_i_sum;
   wire signed [KERNEL_SUM_W-1:0] kernel_q_sum;
 
   assign kernel_i_sum = weight_i * cos_value + weight_q * sin_value + KERNEL_HALF;
-  assign kernel_q_sum = weight_q * cos_value - weight_i * sin_value + KERNEL_HALF;
+  assign kernel_q_sum = weight_q * cos_value + weight_i * sin_inverted_value + weight_i +
+      KERNEL_HALF;
+
+  reg [KERNEL_W-1:0] kernel_i_sum_reg;
+  reg [KERNEL_W-1:0] kernel_q_sum_reg;
+
+  always @(posedge clk) begin
+    if (kernel_sum_valid) begin
+      kernel_i_sum_reg <= kernel_i_sum[KERNEL_SUM_W-1:KERNEL_SHIFT];
+      kernel_q_sum_reg <= kernel_q_sum[KERNEL_SUM_W-1:KERNEL_SHIFT];
+    end
+  end
 
   reg [KERNEL_W-1:0] kernel_i_reg;
   reg [KERNEL_W-1:0] kernel_q_reg;
@@ -80,8 +103,8 @@ module rqc_acq_sample #(
   // An idle kernel holds zero, so the product inputs stay quiet
   always @(posedge clk) begin
     if (kernel_valid) begin
-      kernel_i_reg <= kernel_i_sum[KERNEL_SUM_W-1:KERNEL_SHIFT];
-      kernel_q_reg <= kernel_q_sum[KERNEL_SUM_W-1:KERNEL_SHIFT];
+      kernel_i_reg <= kernel_i_sum_reg;
+      kernel_q_reg <= kernel_q_sum_reg;
     end else begin
       kernel_i_reg <= {KERNEL_W{1'b0}};
       kernel_q_reg <= {KERNEL_W{1'b0}};

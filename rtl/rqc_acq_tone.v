@@ -2,8 +2,8 @@
 
 // One acquisition tone: weight playback, kernel, integration and discriminator.
 // A window captured in cycle E starts in ADC cycle S = E + 8. We read its
-// weight words from S - 3 on, one a cycle into a two-word window, and compute
-// the phase four cycles ahead of each ADC cycle so that the kernel meets the
+// weight words from S - 4 on, one a cycle into a two-word window, and compute
+// the phase five cycles ahead of each ADC cycle so that the kernel meets the
 // ADC sample in the cycle it is registered. The integrated I and Q are
 // discriminated and handed to the feedline in cycle W + 8.
 module rqc_acq_tone (
@@ -61,12 +61,16 @@ module rqc_acq_tone (
   localparam integer SUM_W = SUM_FULL_W - SUM_SHIFT;
 
   // Schedule, in cycles after the capture cycle E. The sine and cosine take
-  // three cycles, so each ADC cycle's phase is formed four cycles ahead.
+  // three cycles and the kernel two, so each ADC cycle's phase is formed five
+  // cycles ahead.
   localparam integer SINCOS_LATENCY = 3;
-  localparam integer LEAD = SINCOS_LATENCY + 1;
+  localparam integer KERNEL_LATENCY = 2;
+  localparam integer TOKEN_STAGES = SINCOS_LATENCY + KERNEL_LATENCY;
+  localparam integer LEAD = TOKEN_STAGES;
   localparam [31:0] LEAD_SAMPLES = 4 * LEAD;
-  localparam [2:0] PHASE_LOAD = 3'd3;
-  localparam [2:0] READ_LOAD = 3'd4;
+  localparam [2:0] STEP_LOAD = 3'd1;
+  localparam [2:0] PHASE_LOAD = 3'd2;
+  localparam [2:0] READ_LOAD = 3'd3;
 
   // Weight word sources
   localparam [1:0] WORD_RAM = 2'd0;
@@ -103,8 +107,11 @@ module rqc_acq_tone (
     end
   end
 
+  reg [31:0] freq_reg;
+
   always @(posedge clk) begin
     if (start) begin
+      freq_reg      <= freq;
       pend_pos      <= win_pos;
       pend_last_pos <= win_last_pos;
       pend_cycles   <= win_cycles;
@@ -154,45 +161,56 @@ module rqc_acq_tone (
     end
   end
 
-  // Tokens through the sine and cosine
-  reg [SINCOS_LATENCY:0] token_valid;
-  reg [SINCOS_LATENCY:0] token_first;
-  reg [SINCOS_LATENCY:0] token_last;
-  reg [SAMPLES-1:0] token_mask[0:SINCOS_LATENCY];
+  // Tokens through the sine and cosine and the kernel sums
+  reg [TOKEN_STAGES-1:0] token_valid;
+  reg [TOKEN_STAGES-1:0] token_first;
+  reg [TOKEN_STAGES-1:0] token_last;
+  reg [SAMPLES-1:0] token_mask[0:TOKEN_STAGES-1];
 
   always @(posedge clk) begin
     if (!core_rst_n) begin
-      token_valid <= {(SINCOS_LATENCY + 1) {1'b0}};
+      token_valid <= {TOKEN_STAGES{1'b0}};
     end else begin
-      token_valid <= {token_valid[SINCOS_LATENCY-1:0], phase_active};
+      token_valid <= {token_valid[TOKEN_STAGES-2:0], phase_active};
     end
   end
 
   always @(posedge clk) begin
-    token_first   <= {token_first[SINCOS_LATENCY-1:0], phase_first};
-    token_last    <= {token_last[SINCOS_LATENCY-1:0], phase_last};
+    token_first   <= {token_first[TOKEN_STAGES-2:0], phase_first};
+    token_last    <= {token_last[TOKEN_STAGES-2:0], phase_last};
     token_mask[0] <= phase_mask;
-    for (k = 1; k <= SINCOS_LATENCY; k = k + 1) begin
+    for (k = 1; k < TOKEN_STAGES; k = k + 1) begin
       token_mask[k] <= token_mask[k-1];
     end
   end
 
   wire sincos_en = |token_valid[SINCOS_LATENCY-1:0];
-  wire kernel_valid = token_valid[SINCOS_LATENCY];
+  wire kernel_sum_valid = token_valid[SINCOS_LATENCY];
+  wire kernel_valid = token_valid[TOKEN_STAGES-1];
 
   assign kernel_active = kernel_valid;
 
-  // Weight read sequencer, one word a cycle from S - 3 to W - 2
+  // Weight read sequencer, one word a cycle from S - 4 to W - 3
   reg read_active;
   reg [CYCLES_W-1:0] read_left;
   reg [ADDR_W-1:0] read_addr;
   reg [1:0] read_shift;
+  reg read_first;
+  reg [1:0] read_pos;
+  reg [1:0] read_last_pos;
 
   wire read_load_now = pend_valid && pend_count == READ_LOAD;
   wire read_negative = read_addr[ADDR_W-1];
   wire read_beyond = !read_negative && read_addr >= RAM_DEPTH[ADDR_W-1:0];
-  // The last word is only used by a window whose weights straddle words
-  wire read_unused = read_left == {CYCLES_W{1'b0}} && read_shift == 2'd0;
+
+  // The first word reaches the lanes from 0 to 3 - shift of the first ADC
+  // cycle and the last word the lanes from 4 - shift of the last. A word whose
+  // lanes all lie outside the window is not read, so the RAM is only selected
+  // for weights in use.
+  wire first_outside = {1'b0, read_shift} + {1'b0, read_pos} >= 3'd4;
+  wire last_outside = {1'b0, read_shift} + {1'b0, read_last_pos} < 3'd4;
+  wire read_unused = (read_first && first_outside) ||
+      (read_left == {CYCLES_W{1'b0}} && last_outside);
   wire [1:0] read_source = (read_negative || read_unused) ? WORD_ZERO :
       (read_beyond ? WORD_CLAMP : WORD_RAM);
   wire read_ram = read_active && read_source == WORD_RAM;
@@ -209,11 +227,15 @@ module rqc_acq_tone (
 
   always @(posedge clk) begin
     if (read_load_now) begin
-      read_left  <= pend_cycles + {{(CYCLES_W - 1) {1'b0}}, 1'b1};
-      read_addr  <= pend_base;
-      read_shift <= pend_shift;
+      read_left     <= pend_cycles + {{(CYCLES_W - 1) {1'b0}}, 1'b1};
+      read_addr     <= pend_base;
+      read_shift    <= pend_shift;
+      read_first    <= 1'b1;
+      read_pos      <= pend_pos;
+      read_last_pos <= pend_last_pos;
     end else if (read_active) begin
-      read_left <= read_left - {{(CYCLES_W - 1) {1'b0}}, 1'b1};
+      read_first <= 1'b0;
+      read_left  <= read_left - {{(CYCLES_W - 1) {1'b0}}, 1'b1};
       if (!read_beyond) begin
         read_addr <= read_addr + {{(ADDR_W - 1) {1'b0}}, 1'b1};
       end
@@ -253,6 +275,7 @@ module rqc_acq_tone (
   // Two-word weight window. Past word 255 we repeat weight 1,023, which is the
   // top element of the last word read.
   reg shift_valid;
+  reg shift_primed;
   reg [1:0] shift_source;
   reg [1:0] shift_offset;
   reg [WORD_W-1:0] high_word_reg;
@@ -280,10 +303,27 @@ module rqc_acq_tone (
   wire [WORD_W-1:0] aligned = word_pair[{1'b0, shift_offset, 5'd0}+:WORD_W];
 
   always @(posedge clk) begin
+    if (!core_rst_n) begin
+      shift_primed <= 1'b0;
+    end else begin
+      shift_primed <= shift_valid;
+    end
+  end
+
+  always @(posedge clk) begin
     if (shift_valid) begin
       high_word_reg <= next_word;
+    end
+  end
+
+  // The weights hold zero outside the kernel-sum cycles, so the multipliers
+  // of an idle tone see zero operands. The first shift only fills the high
+  // word and leaves them at zero.
+  always @(posedge clk) begin
+    if (!core_rst_n || shift_valid || kernel_sum_valid) begin
       for (k = 0; k < SAMPLES; k = k + 1) begin
-        weight_reg[k] <= aligned[WEIGHT_PAIR_W*k+:WEIGHT_PAIR_W];
+        weight_reg[k] <= (core_rst_n && shift_valid && shift_primed) ?
+            aligned[WEIGHT_PAIR_W*k+:WEIGHT_PAIR_W] : {WEIGHT_PAIR_W{1'b0}};
       end
     end
   end
@@ -300,18 +340,19 @@ module rqc_acq_tone (
       rqc_acq_sample #(
           .STEP(LEAD_SAMPLES + g)
       ) u_sample (
-          .clk          (clk),
-          .step_load    (start),
-          .freq         (freq),
-          .phase_load   (phase_active),
-          .acc          (acc),
-          .sincos_en    (sincos_en),
-          .kernel_valid (kernel_valid && token_mask[SINCOS_LATENCY][g]),
-          .weight       (weight_reg[g]),
-          .product_valid(kernel_token),
-          .adc          (adc[2*ADC_W*g+:2*ADC_W]),
-          .product_i    (product_i[g]),
-          .product_q    (product_q[g])
+          .clk             (clk),
+          .step_load       (pend_valid && pend_count == STEP_LOAD),
+          .freq            (freq_reg),
+          .phase_load      (phase_active),
+          .acc             (acc),
+          .sincos_en       (sincos_en),
+          .kernel_sum_valid(kernel_sum_valid),
+          .kernel_valid    (kernel_valid && token_mask[TOKEN_STAGES-1][g]),
+          .weight          (weight_reg[g]),
+          .product_valid   (kernel_token),
+          .adc             (adc[2*ADC_W*g+:2*ADC_W]),
+          .product_i       (product_i[g]),
+          .product_q       (product_q[g])
       );
     end
   endgenerate
@@ -349,8 +390,8 @@ module rqc_acq_tone (
   end
 
   always @(posedge clk) begin
-    kernel_first  <= token_first[SINCOS_LATENCY];
-    kernel_last   <= token_last[SINCOS_LATENCY];
+    kernel_first  <= token_first[TOKEN_STAGES-1];
+    kernel_last   <= token_last[TOKEN_STAGES-1];
     product_first <= kernel_first;
     product_last  <= kernel_last;
     sum_first     <= product_first;

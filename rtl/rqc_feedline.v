@@ -67,11 +67,15 @@ module rqc_feedline #(
   localparam integer COUNT_W = CYCLES_W;
   localparam integer MARKER_PTR_W = $clog2(MARKER_DEPTH);
   localparam [MARKER_PTR_W:0] MARKER_FULL = MARKER_DEPTH[MARKER_PTR_W:0];
+  localparam integer TREE_LEAVES = 1 << $clog2(TONES);
 
   // A window captured in E loads its result in E + 16 + J, where J is the
-  // index of its last ADC cycle counted from the first.
+  // index of its last ADC cycle counted from the first. The report time is
+  // taken from the timebase of the cycle before, so it steps back one cycle
+  // less to reach the window's first ADC cycle.
   localparam [COUNT_W-1:0] REPORT_LEAD = 15;
-  localparam [CYCLES_W-1:0] RESULT_BACK = 8;
+  localparam [COUNT_W-1:0] HORIZON_LEAD = REPORT_LEAD - 1;
+  localparam [CYCLES_W-1:0] RESULT_BACK = 7;
 
   integer t;
   integer s;
@@ -182,6 +186,7 @@ module rqc_feedline #(
   // Muted windows wait for their end in per-tone slots
   reg muted_valid[0:TONES-1][0:MUTED_DEPTH-1];
   reg [COUNT_W-1:0] muted_count[0:TONES-1][0:MUTED_DEPTH-1];
+  reg muted_zero[0:TONES-1][0:MUTED_DEPTH-1];
   reg muted_late[0:TONES-1][0:MUTED_DEPTH-1];
   reg muted_gap[0:TONES-1][0:MUTED_DEPTH-1];
   reg muted_first[0:TONES-1][0:MUTED_DEPTH-1];
@@ -207,7 +212,7 @@ module rqc_feedline #(
       muted_take[t] = {MUTED_DEPTH{1'b0}};
       muted_report[t] = {MUTED_DEPTH{1'b0}};
       for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
-        if (muted_valid[t][s] && muted_count[t][s] == {COUNT_W{1'b0}}) begin
+        if (muted_valid[t][s] && muted_zero[t][s]) begin
           muted_due_any = 1'b1;
           if (!reported) begin
             muted_report[t][s] = 1'b1;
@@ -236,6 +241,7 @@ module rqc_feedline #(
 
         if (muted_take[t][s]) begin
           muted_count[t][s]  <= REPORT_LEAD + cycles[t];
+          muted_zero[t][s]   <= 1'b0;
           muted_late[t][s]   <= win_late[t];
           muted_gap[t][s]    <= win_gap[t];
           muted_first[t][s]  <= win_first[t];
@@ -245,13 +251,22 @@ module rqc_feedline #(
           muted_pos[t][s]    <= win_pos[2*t+:2];
         end else if (muted_valid[t][s] && muted_count[t][s] != {COUNT_W{1'b0}}) begin
           muted_count[t][s] <= muted_count[t][s] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          muted_zero[t][s]  <= muted_count[t][s] == {{(COUNT_W - 1) {1'b0}}, 1'b1};
         end
       end
     end
   end
 
   // Result registers
-  reg [TIME_W-1:0] report_time[0:TONES-1];
+  // The timebase is registered first because it arrives late in the cycle.
+  // The lane clock runs from a window's capture to its report, so the register
+  // always holds the previous cycle's value when a result loads.
+  reg [TIME_W-3:0] timebase_reg;
+  reg [TIME_W-1:0] report_time  [0:TONES-1];
+
+  always @(posedge clk) begin
+    timebase_reg <= timebase[TIME_W-1:2];
+  end
 
   always @(*) begin : report_select
     reg [CYCLES_W-1:0] report_cycles;
@@ -266,8 +281,7 @@ module rqc_feedline #(
         end
       end
       report_time[t] = {
-        timebase[TIME_W-1:2] - {{(TIME_W - 2 - CYCLES_W) {1'b0}}, report_cycles + RESULT_BACK},
-        report_pos
+        timebase_reg - {{(TIME_W - 2 - CYCLES_W) {1'b0}}, report_cycles + RESULT_BACK}, report_pos
       };
     end
   end
@@ -312,37 +326,62 @@ module rqc_feedline #(
     end
   end
 
-  // Report horizon, taken a cycle after capture
+  // Report horizon, taken two cycles after capture. Windows and markers are
+  // registered as they arrive and the longest window is found in the next
+  // cycle, because the window fields reach us late in the capture cycle.
+  reg [TONES-1:0] capture_valid;
+  reg [CYCLES_W-1:0] capture_cycles[0:TONES-1];
+  reg capture_marker;
   reg new_window;
   reg [CYCLES_W-1:0] new_cycles;
   reg marker_in;
   reg [COUNT_W-1:0] horizon;
   reg [CYCLES_W-1:0] longest_cycles;
 
-  always @(*) begin : newest
-    reg [CYCLES_W-1:0] longest;
-    longest = {CYCLES_W{1'b0}};
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      capture_valid  <= {TONES{1'b0}};
+      capture_marker <= 1'b0;
+    end else begin
+      capture_valid  <= win_valid;
+      capture_marker <= marker_valid;
+    end
     for (t = 0; t < TONES; t = t + 1) begin
-      if (win_valid[t] && cycles[t] > longest) begin
-        longest = cycles[t];
+      if (win_valid[t]) begin
+        capture_cycles[t] <= cycles[t];
       end
     end
-    longest_cycles = longest;
   end
 
+  // Longest window of the cycle, as a balanced tree of pairwise maxima
+  reg [CYCLES_W-1:0] longest_tree[0:2*TREE_LEAVES-2];
+
+  always @(*) begin
+    for (t = 0; t < TREE_LEAVES; t = t + 1) begin
+      longest_tree[TREE_LEAVES-1+t] = (t < TONES && capture_valid[t%TONES]) ?
+          capture_cycles[t%TONES] : {CYCLES_W{1'b0}};
+    end
+    for (t = TREE_LEAVES - 2; t >= 0; t = t - 1) begin
+      longest_tree[t] = (longest_tree[2*t+1] > longest_tree[2*t+2]) ?
+          longest_tree[2*t+1] : longest_tree[2*t+2];
+    end
+    longest_cycles = longest_tree[0];
+  end
 
   always @(posedge clk) begin
     if (!core_rst_n) begin
       new_window <= 1'b0;
       marker_in  <= 1'b0;
     end else begin
-      new_window <= |win_valid;
-      marker_in  <= marker_valid;
+      new_window <= |capture_valid;
+      marker_in  <= capture_marker;
     end
-    new_cycles <= longest_cycles;
+    if (|capture_valid) begin
+      new_cycles <= longest_cycles;
+    end
   end
 
-  wire [COUNT_W-1:0] new_horizon = new_window ? REPORT_LEAD + new_cycles : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] new_horizon = new_window ? HORIZON_LEAD + new_cycles : {COUNT_W{1'b0}};
   wire [COUNT_W-1:0] horizon_now = (new_horizon > horizon) ? new_horizon : horizon;
 
   always @(posedge clk) begin
@@ -440,7 +479,7 @@ module rqc_feedline #(
       busy <= 1'b0;
     end else begin
       busy <= |tone_busy || muted_any || group_used != 0 || horizon != {COUNT_W{1'b0}} ||
-          new_window || marker_in || |res_valid || res_marker || |win_valid || marker_valid ||
+          |capture_valid || capture_marker || new_window || marker_in || |res_valid || res_marker || |win_valid || marker_valid ||
           |muted_overflow;
     end
   end

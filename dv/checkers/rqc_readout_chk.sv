@@ -1,20 +1,29 @@
 // Bound checkers of the readout: window spacing, result timing, host access,
-// operand isolation and the feedline's busy and marker bookkeeping
+// weight reads, operand isolation and the feedline's busy and marker
+// bookkeeping
 
 module rqc_acq_tone_chk (
-    input logic        clk,
-    input logic        core_rst_n,
-    input logic        start,
-    input logic [10:0] win_cycles,
-    input logic        pend_valid,
-    input logic        phase_active,
-    input logic        read_active,
-    input logic        shift_valid,
-    input logic        host_req,
-    input logic        result_token,
-    input logic [ 1:0] desc_head,
-    input logic [ 1:0] desc_tail,
-    input logic        busy
+    input logic         clk,
+    input logic         core_rst_n,
+    input logic         start,
+    input logic [  1:0] win_pos,
+    input logic [  1:0] win_last_pos,
+    input logic [ 10:0] win_cycles,
+    input logic [  9:0] win_wstart,
+    input logic         pend_valid,
+    input logic         phase_active,
+    input logic         read_active,
+    input logic         shift_valid,
+    input logic         host_req,
+    input logic         ram_cs,
+    input logic         ram_we,
+    input logic [  7:0] ram_addr,
+    input logic         kernel_sum_valid,
+    input logic [127:0] weights,
+    input logic         result_token,
+    input logic [  1:0] desc_head,
+    input logic [  1:0] desc_tail,
+    input logic         busy
 );
 
   default clocking cb @(posedge clk);
@@ -33,10 +42,60 @@ module rqc_acq_tone_chk (
   assert property (disable iff (!core_rst_n)
       host_req |-> !(pend_valid || phase_active || read_active || shift_valid));
 
+  // The RAM is selected for host accesses and window reads only
+  a_ram_cs :
+  assert property (disable iff (!core_rst_n) ram_cs |-> host_req || read_active);
+  a_ram_we :
+  assert property (disable iff (!core_rst_n) ram_we |-> host_req);
+
+  // Idle kernel multipliers see zero weights
+  a_weights_idle :
+  assert property (disable iff (!core_rst_n) !kernel_sum_valid |-> weights == 0);
+
   // Busy covers every window from capture to report
   a_busy :
   assert property (disable iff (!core_rst_n)
       (pend_valid || phase_active || read_active || result_token) |-> busy);
+
+  // A window reads each RAM word that holds one of its weights exactly once,
+  // in order, and no other. Weights past 1,023 repeat weight 1,023, so the
+  // last word in use is that of weight min(m0 + N - 1, 1023).
+  typedef struct {
+    int next;
+    int last;
+  } words_t;
+  words_t reads[$];
+
+  always_ff @(posedge clk) begin
+    if (!core_rst_n) begin
+      reads.delete();
+    end else begin
+      if (ram_cs && !host_req) begin
+        a_read_window :
+        assert (reads.size() != 0)
+        else $error("weight read with no window");
+        if (reads.size() != 0) begin
+          a_read_in_use :
+          assert (int'(ram_addr) == reads[0].next && reads[0].next <= reads[0].last)
+          else $error("weight word %0d read, word %0d expected", ram_addr, reads[0].next);
+          reads[0].next = reads[0].next + 1;
+        end
+      end
+      if ($fell(read_active) && reads.size() != 0) begin
+        a_read_all :
+        assert (reads[0].next == reads[0].last + 1)
+        else $error("window read words up to %0d of %0d", reads[0].next - 1, reads[0].last);
+        void'(reads.pop_front());
+      end
+      if (start) begin
+        automatic int first_weight = int'(win_wstart);
+        automatic int samples = 4 * int'(win_cycles) + int'(win_last_pos) - int'(win_pos) + 1;
+        automatic int last_weight = first_weight + samples - 1;
+        reads.push_back('{next: first_weight / 4,
+                        last: (last_weight > 1023 ? 1023 : last_weight) / 4});
+      end
+    end
+  end
 
   // A window captured in cycle E reports in E + 16 + J, where J counts its
   // ADC cycles after the first. The lane clock runs throughout, so we count
@@ -71,8 +130,12 @@ endmodule
 
 module rqc_acq_sample_chk (
     input logic        clk,
+    input logic        kernel_sum_valid,
     input logic        kernel_valid,
     input logic        product_valid,
+    input logic [17:0] cos_gated,
+    input logic [17:0] sin_gated,
+    input logic [17:0] sin_inverted,
     input logic [17:0] kernel_i_reg,
     input logic [17:0] kernel_q_reg,
     input logic [23:0] adc_gated
@@ -94,6 +157,26 @@ module rqc_acq_sample_chk (
       !kernel_valid |=> kernel_i_reg == 0 && kernel_q_reg == 0);
   a_adc_idle :
   assert property (!product_valid |-> adc_gated == 0);
+  a_trig_idle :
+  assert property (!kernel_sum_valid |-> cos_gated == 0 && sin_gated == 0 && sin_inverted == 0);
+
+endmodule
+
+module rqc_discriminator_chk (
+    input logic        clk,
+    input logic        rotate,
+    input logic [31:0] i_gated,
+    input logic [31:0] q_gated,
+    input logic [15:0] cos_gated,
+    input logic [15:0] sin_inverted
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Rotation multipliers see zero operands outside the rotate cycle
+  a_rotate_idle :
+  assert property (!rotate |-> i_gated == 0 && q_gated == 0 && cos_gated == 0 && sin_inverted == 0);
 
 endmodule
 
@@ -144,28 +227,49 @@ module rqc_feedline_chk #(
 endmodule
 
 bind rqc_acq_tone rqc_acq_tone_chk u_rqc_acq_tone_chk (
-    .clk         (clk),
-    .core_rst_n  (core_rst_n),
-    .start       (start),
-    .win_cycles  (win_cycles),
-    .pend_valid  (pend_valid),
-    .phase_active(phase_active),
-    .read_active (read_active),
-    .shift_valid (shift_valid),
-    .host_req    (host_req),
-    .result_token(result_token),
-    .desc_head   (desc_head),
-    .desc_tail   (desc_tail),
-    .busy        (busy)
+    .clk             (clk),
+    .core_rst_n      (core_rst_n),
+    .start           (start),
+    .win_pos         (win_pos),
+    .win_last_pos    (win_last_pos),
+    .win_cycles      (win_cycles),
+    .win_wstart      (win_wstart),
+    .pend_valid      (pend_valid),
+    .phase_active    (phase_active),
+    .read_active     (read_active),
+    .shift_valid     (shift_valid),
+    .host_req        (host_req),
+    .ram_cs          (ram_cs),
+    .ram_we          (ram_we),
+    .ram_addr        (ram_addr),
+    .kernel_sum_valid(kernel_sum_valid),
+    .weights         ({weight_reg[3], weight_reg[2], weight_reg[1], weight_reg[0]}),
+    .result_token    (result_token),
+    .desc_head       (desc_head),
+    .desc_tail       (desc_tail),
+    .busy            (busy)
 );
 
 bind rqc_acq_sample rqc_acq_sample_chk u_rqc_acq_sample_chk (
-    .clk          (clk),
-    .kernel_valid (kernel_valid),
-    .product_valid(product_valid),
-    .kernel_i_reg (kernel_i_reg),
-    .kernel_q_reg (kernel_q_reg),
-    .adc_gated    (adc_gated)
+    .clk             (clk),
+    .kernel_sum_valid(kernel_sum_valid),
+    .kernel_valid    (kernel_valid),
+    .cos_gated       (cos_gated),
+    .sin_gated       (sin_gated),
+    .sin_inverted    (sin_inverted),
+    .product_valid   (product_valid),
+    .kernel_i_reg    (kernel_i_reg),
+    .kernel_q_reg    (kernel_q_reg),
+    .adc_gated       (adc_gated)
+);
+
+bind rqc_discriminator rqc_discriminator_chk u_rqc_discriminator_chk (
+    .clk         (clk),
+    .rotate      (rotate),
+    .i_gated     (i_gated),
+    .q_gated     (q_gated),
+    .cos_gated   (cos_gated),
+    .sin_inverted(sin_inverted)
 );
 
 bind rqc_feedline rqc_feedline_chk #(
