@@ -503,7 +503,7 @@ class Feedline:
                 self.active[tone].append(window)
                 last = cycle + ((event.pos + event.length - 1) >> 2)
                 self._last_result_cycle = max(self._last_result_cycle, last + RESULT_DELAY)
-            if due_marker:
+            for _ in range(int(due_marker)):
                 self.markers.append(Marker(presented, max(self._last_result_cycle, presented + 1)))
 
         for tone in range(self.tones):

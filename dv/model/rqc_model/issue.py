@@ -198,6 +198,8 @@ class ShotBoundary:
     step: int
     time: int
     credits: int
+    floor: int = 0
+    after: int = 0
 
 
 class Issue:
@@ -301,6 +303,7 @@ class Issue:
             self.shot_hook(self, boundary)
             if self.cursor < before:
                 raise ValueError("a shot boundary never moves the cursor back")
+        boundary.after = self.cursor
         return [step]
 
     def _operation(self, index, word):

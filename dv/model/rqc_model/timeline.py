@@ -67,7 +67,8 @@ class LaneInputs:
 
     Keys: ``tone_pulse`` and ``tone_phase`` by global tone (the phase value
     is the four per-position increments), ``flux_pulse`` by channel,
-    ``windows`` by readout tone (qubit), ``markers`` by feedline.
+    ``windows`` by readout tone (qubit), ``markers`` by feedline, and
+    ``marker_counts`` the number of markers per feedline.
     """
 
     cycle: int
@@ -76,6 +77,7 @@ class LaneInputs:
     flux_pulse: dict = field(default_factory=dict)
     windows: dict = field(default_factory=dict)
     markers: set = field(default_factory=set)
+    marker_counts: dict = field(default_factory=dict)
 
     def empty(self):
         return not (self.tone_pulse or self.tone_phase or self.flux_pulse or self.windows or self.markers)
@@ -187,6 +189,9 @@ class Timeline:
             late = cycle > event.cycle - MIN_LEAD or (previous is not None and event.time < previous)
         self.last_time[lane] = event.time
         leave = max(event.cycle - ENTRY_LEAD, cycle + 1)
+        if event.type == EV_MARKER and self.arm[lane]:
+            # A marker never passes an event queued before it, even one with a later time
+            leave = max(leave, max(item.leave for item in self.arm[lane]))
         self.arm[lane].append(_Armed(event, cycle, leave, late))
         self.released.append((cycle, event, late))
         if late:
@@ -211,6 +216,7 @@ class Timeline:
                 event = item.event
                 if event.type == EV_MARKER:
                     inputs.markers.add(lane - LANE_ACQ0)
+                    inputs.marker_counts[lane - LANE_ACQ0] = inputs.marker_counts.get(lane - LANE_ACQ0, 0) + 1
                     continue
                 if event.type == EV_WINDOW:
                     self._window(cycle, lane, item, inputs)

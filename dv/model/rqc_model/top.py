@@ -153,6 +153,9 @@ class Expectation:
     tight: list
     uncertain: list
     last_cycle: int
+    shots: list = field(default_factory=list)
+    rebase_faults: list = field(default_factory=list)
+    register_history: list = field(default_factory=list)
 
     def dac_word(self, kind, index, cycle):
         stream = {"xy": self.dac_xy, "ro": self.dac_ro, "flux": self.dac_flux}[kind][index]
@@ -176,10 +179,21 @@ class TopModel:
     to the queues at a lower bound of their real write cycle. The model marks
     an event late only when it is late even then; ``tight`` lists events that
     a slower issue could still make late.
+
+    The cursor after a shot boundary depends on the cycle in which issue
+    leaves it, which only the block knows. ``rebase`` maps a boundary's
+    number since RUN (1 for the first) to the cursor that REBASE reported
+    for it, and the model takes that value. A boundary without a reported
+    value is placed at the lower bound and listed as uncertain whenever that
+    bound moves the cursor. ``rebase_faults`` lists reported values that no
+    rebase allowed by the specification can give.
     """
 
-    def __init__(self, setup, adc=None, sync_cycle=0, observer=None):
+    def __init__(self, setup, adc=None, sync_cycle=0, observer=None, rebase=None, tight_margin=TIGHT_MARGIN):
         self.setup = setup
+        self.rebase = dict(rebase or {})
+        self.rebase_faults = []
+        self.tight_margin = tight_margin
         self.adc = adc
         self.observer = observer
         self.sync_cycle = sync_cycle
@@ -223,6 +237,7 @@ class TopModel:
         self.timeline = Timeline(strict_depth=False)
         self.cycle = sync_cycle
         self.registers = [0] * NUM_QUBITS
+        self.register_history = [{0} for _ in range(NUM_QUBITS)]
         self.completed = [0] * NUM_QUBITS
         self.records = []
         self.errors = set()
@@ -244,6 +259,7 @@ class TopModel:
         self.issue = None
         self.pushed = 0
         self.last_write = None
+        self.earliest = None
         self.anchor = None
 
     # Run
@@ -298,6 +314,9 @@ class TopModel:
             tight=list(self.tight),
             uncertain=list(self.uncertain),
             last_cycle=self.cycle - 1,
+            shots=list(self.issue.shots),
+            rebase_faults=list(self.rebase_faults),
+            register_history=[set(values) for values in self.register_history],
         )
 
     def step_to(self, cycle):
@@ -323,14 +342,14 @@ class TopModel:
             self.pushed += 1
             earliest = self.anchor[0] + max(entry.slot - self.anchor[1], 0) + ISSUE_MIN_LATENCY
             earliest = max(earliest, self.cycle)
+            self.earliest = earliest
             for step in self.issue.push(entry):
                 cycle = earliest if self.last_write is None else max(earliest, self.last_write + 1)
                 self.last_write = cycle
                 for event in step.events:
                     self.timeline.write(cycle, event)
                     self._count_shots(event)
-                    release = max(cycle + 1, event.cycle - RELEASE_LEAD)
-                    if event.type != EV_MARKER and event.cycle - MIN_LEAD - TIGHT_MARGIN < release <= event.cycle - MIN_LEAD:
+                    if event.type != EV_MARKER and event.cycle - MIN_LEAD - self.tight_margin < cycle + 1 <= event.cycle - MIN_LEAD:
                         self.tight.append((cycle, event))
 
     def _count_shots(self, event):
@@ -343,9 +362,19 @@ class TopModel:
                 self.window_shots[8 * line + tone].append(self.markers_written[line])
 
     def _shot(self, issue, boundary):
-        now = self.last_write if self.last_write is not None else self.cycle
+        # The markers are written in this entry's first step, no earlier than its own slot
+        now = self.earliest if self.last_write is None else max(self.earliest, self.last_write + 1)
         floor = 4 * (now + 1) + 4 * REBASE_LEAD
-        if issue.cursor < floor:
+        number = len(issue.shots)
+        boundary.floor = floor
+        if number in self.rebase:
+            reported = self.rebase[number]
+            moved = reported != issue.cursor
+            if reported < max(issue.cursor, floor) or (moved and reported & 3):
+                self.rebase_faults.append((number, reported, issue.cursor, floor))
+            else:
+                issue.cursor = reported
+        elif issue.cursor < floor:
             self.uncertain.append(("rebase", boundary))
             issue.cursor = floor
         if issue.credits < self.setup.record_reserve:
@@ -397,7 +426,8 @@ class TopModel:
                 self.window_queue[qubit].append((window, self.window_shots[qubit].popleft()))
                 if window.first:
                     self.windows.append((cycle, window))
-            marker = line in inputs.markers
+            marker = inputs.marker_counts.get(line, 0)
+            self.markers_presented[line] += marker
             adc = self.adc(cycle, line) if self.adc else [(0, 0)] * 4
             results = self.feedlines[line].step(adc, self.ro_lines[line].acc, self.ro_lines[line].freq, 4 * cycle, windows, marker)
             self._results(line, results)
@@ -436,6 +466,7 @@ class TopModel:
             self.completed[qubit] += 1
             sequence = self.completed[qubit] & 0xFF
             self.registers[qubit] = result.bit | int(result.late) << 1 | int(result.gap) << 2 | sequence << 8
+            self.register_history[qubit].add(self.registers[qubit])
         for result in results:
             if not result.first or not result.credit:
                 continue

@@ -183,3 +183,60 @@ def test_own_qubit_condition_splits_and_resets_every_qubit():
         played = sorted(pulse.tone for pulse in expected.pulses if pulse.lane == 0 and pulse.start == programs.X180_START)
         assert played == sorted(qubit for qubit in range(4) if first_round >> qubit & 1)
     assert excited == {0, 1, 2, 3}
+
+
+def rebase_program():
+    setup = programs.bell_setup()
+    setup.program = asm.assemble(
+        """
+        QBUNDLE 1, 0
+        MEAS 0x0001
+        FMR r1, q0
+        QSHOT
+        QBUNDLE 1, 40
+        Y90 0x0001
+        HALT
+        """,
+        programs.BELL_OPCODES,
+    )
+    return setup
+
+
+def test_rebase_after_a_fetch_is_uncertain_without_a_reported_cursor():
+    expected = TopModel(rebase_program(), sync_cycle=SYNC_CYCLE).run(CURSOR_START)
+    assert [item[0] for item in expected.uncertain] == ["rebase"]
+
+
+def test_rebase_takes_the_reported_cursor():
+    bound = TopModel(rebase_program(), sync_cycle=SYNC_CYCLE).run(CURSOR_START).shots[0].after
+    reported = bound + 4 * 7
+    expected = TopModel(rebase_program(), sync_cycle=SYNC_CYCLE, rebase={1: reported}).run(CURSOR_START)
+    assert not expected.uncertain and not expected.rebase_faults
+    assert expected.shots[0].after == reported
+    assert [(pulse.lane, pulse.time) for pulse in expected.pulses][-1] == (0, reported + 40)
+
+
+@pytest.mark.parametrize("offset", [-4, 1])
+def test_rebase_refuses_a_cursor_no_rebase_gives(offset):
+    bound = TopModel(rebase_program(), sync_cycle=SYNC_CYCLE).run(CURSOR_START).shots[0].after
+    expected = TopModel(rebase_program(), sync_cycle=SYNC_CYCLE, rebase={1: bound + offset}).run(CURSOR_START)
+    assert expected.rebase_faults
+
+
+def test_marker_behind_a_later_window_closes_after_it():
+    setup = programs.bell_setup()
+    setup.program = asm.assemble(
+        """
+        QBUNDLE 1, 0
+        MEAS 0x0001
+        QSHOT
+        QSHOT
+        QBUNDLE 1, 400
+        MEAS 0x0001
+        HALT
+        """,
+        programs.BELL_OPCODES,
+    )
+    expected = TopModel(setup, sync_cycle=SYNC_CYCLE).run(CURSOR_START)
+    assert [record.shot for record in expected.records] == [0, 2]
+    assert expected.shot_count == 2
