@@ -631,7 +631,21 @@ Top level
      - ``top_review: core_reset_with_records_pending``
    * - Branch feedback within 48 cycles of a window
      - No test yet
-   * - Random programs under host backpressure, reset under traffic
+   * - Random programs (ALU work, loops, scratchpad, bundles of up to four
+       masked operations, mask writes, measurements on both feedlines,
+       conditions, fetch and branch, shots, halts on errors), 20 seeds
+     - ``top_random: random_programs``
+   * - Random programs with random stalls on all five AXI channels and host
+       traffic during the run (status, results, record pops, shadow writes,
+       refused lane-memory and program writes)
+     - ``top_random: backpressure_programs``
+   * - Random single-qubit layers over all 16 qubits, every tone and flux
+       channel
+     - ``top_random: full_width_layers``
+   * - Shot boundaries right after result fetches, placed exactly from
+       REBASE
+     - ``top_random: random_rebase`` (known failure until REBASE is built)
+   * - Reset under traffic
      - No test yet
    * - Phase after wake: gated and GATE_FORCE runs give the same DAC words
        as each other and the model, with long gaps, frame updates while
@@ -663,3 +677,18 @@ Top level
 
 The top-level tests compile every checker, so the unit cover points are
 also counted there.
+
+The random programs come from a generator in ``dv/tests/top_random``. It
+builds a program block by block and keeps an estimate of how far the cursor
+runs ahead of issue, so that every event is written well before its late
+limit unless the block means it to be late (a bundle at the cursor right after
+a fetch). The model then runs each candidate from several RUN cycles, and a
+candidate that it cannot place exactly (an event within 24 cycles of its late
+limit, a queue that could fill, a shot boundary that could move the cursor)
+is replaced by the next one of its seed. Both feedlines see a seeded
+pseudo-random ADC pattern, so results and branches differ from program to
+program. Every DAC word from SYNC to the drained block is compared, with the
+result registers, records, every scratchpad word, ERR, SAT, HALT_INFO,
+LATE_INFO, the lane counters, SHOT_COUNT and the credits. ERR_INFO and the
+activity counters are not compared. ``make test-random-long SEEDS=200`` runs
+the first test over more seeds outside CI.

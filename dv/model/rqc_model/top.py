@@ -427,7 +427,6 @@ class TopModel:
                 if window.first:
                     self.windows.append((cycle, window))
             marker = inputs.marker_counts.get(line, 0)
-            self.markers_presented[line] += marker
             adc = self.adc(cycle, line) if self.adc else [(0, 0)] * 4
             results = self.feedlines[line].step(adc, self.ro_lines[line].acc, self.ro_lines[line].freq, 4 * cycle, windows, marker)
             self._results(line, results)

@@ -160,13 +160,24 @@ async def run_program(bench, setup, faults):
 
 
 def compare_state(expected, readback, faults):
+    compare_registers(expected, readback, faults)
+    faults.check("records held", readback["record_count"] & 0x3F, len(expected.records))
+    faults.check("free credits before the pops", readback["record_count"] >> 8 & 0x3F, expected.credits)
+    faults.check("free credits after the pops", readback["record_count_after"] >> 8 & 0x3F, 32)
+    seen_records = [Record.decode(value) for value in readback["records"]]
+    faults.check("records", seen_records, expected.records)
+    faults.check("SHOT_COUNT", readback["shot_count"] & 0xFFFFFFFF, expected.shot_count)
+
+
+def compare_registers(expected, readback, faults, extra_errors=()):
+    """Core state, errors, counters, results and the scratchpad after a run."""
     faults.check("core state", readback["status"] & 3, hostlib.HALTED)
     faults.check("DRAINED", readback["status"] >> 2 & 1, 1)
     faults.check("HALT_INFO pc", readback["halt_info"] & 0x3FFF, expected.halt_pc)
     faults.check("HALT_INFO cause", readback["halt_info"] >> 16 & 0xF, expected.halt_cause)
 
     seen_errors = hostlib.err_names(readback["err"]) - {"SYNC_DONE", "COMMIT_DONE"}
-    faults.check("ERR", sorted(seen_errors), sorted(expected.errors))
+    faults.check("ERR", sorted(seen_errors), sorted(expected.errors | set(extra_errors)))
     late, unresolved = readback["lanes"]
     faults.check("LANE_CNT late", late, expected.late_count)
     faults.check("LANE_CNT unresolved", unresolved, expected.unresolved_count)
@@ -180,13 +191,7 @@ def compare_state(expected, readback, faults):
     words = [int.from_bytes(readback["scratchpad"][4 * index : 4 * index + 4], "little") for index in range(1024)]
     for index in range(1024):
         faults.check(f"scratchpad word {index}", words[index], expected.scratchpad[index])
-
-    faults.check("records held", readback["record_count"] & 0x3F, len(expected.records))
-    faults.check("free credits before the pops", readback["record_count"] >> 8 & 0x3F, expected.credits)
-    faults.check("free credits after the pops", readback["record_count_after"] >> 8 & 0x3F, 32)
-    seen_records = [Record.decode(value) for value in readback["records"]]
-    faults.check("records", seen_records, expected.records)
-    faults.check("SHOT_COUNT", readback["shot_count"] & 0xFFFFFFFF, expected.shot_count)
+    return words
 
 
 async def run_case(dut, setup, faults):

@@ -148,3 +148,16 @@ reason.
   to the feedline's last marker rather than up to the kept count.
 - Top-level tests do not yet cover STOP under traffic, AXI backpressure over
   whole programs, or random programs.
+- The cursor that a shot boundary sets after a result-fetch stall cannot be
+  known from outside the block. A read-only REBASE register that reports it
+  is proposed for the specification (Shots and commits), and the model takes
+  the reported value, but the RTL does not have it yet, so
+  `top_random: random_rebase` fails and the other tests still check such
+  event times only as lower bounds.
+- A window that reports in the same cycle as its feedline's shot marker is
+  counted in the closing shot by the record's shot index but in the next shot
+  by the statistics.
+- A snapshot request waits for the next shot boundary and never completes if
+  the program closes no further shot.
+- Top-level tests do not yet cover STOP or reset under traffic. The random
+  programs compare neither ERR_INFO nor the activity counters.
