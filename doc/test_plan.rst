@@ -638,13 +638,16 @@ Top level
    * - Random programs with random stalls on all five AXI channels and host
        traffic during the run (status, results, record pops, shadow writes,
        refused lane-memory and program writes)
-     - ``top_random: backpressure_programs``
+     - ``top_random_host: backpressure_programs``
    * - Random single-qubit layers over all 16 qubits, every tone and flux
        channel
      - ``top_random: full_width_layers``
    * - Shot boundaries right after result fetches, placed exactly from
        REBASE
-     - ``top_random: random_rebase`` (known failure until REBASE is built)
+     - ``top_random_host: random_rebase`` (known failure until REBASE is built)
+   * - A window queued behind a later window is late, and its record keeps
+       its own time
+     - ``top_random_host: late_window_record`` (known failure)
    * - Reset under traffic
      - No test yet
    * - Phase after wake: gated and GATE_FORCE runs give the same DAC words

@@ -9,7 +9,7 @@ from rqc_model.asm import OpEntry
 from rqc_model.device import pack_adc_word
 from rqc_model.top import Calibration, Setup, TopModel
 
-# Loaded part of each lane memory; pulses and windows stay inside it
+# Loaded part of each lane memory, which every pulse and window stays inside
 TONE_SAMPLES = 64
 FLUX_SAMPLES = 64
 WEIGHT_SAMPLES = 96

@@ -5,6 +5,8 @@ import cocotb
 # random_bench puts the top-level bench on the path, so it comes first
 from random_bench import HOLD_CYCLES, WATCHDOG_US_PER_PROGRAM, RandomBlock, host_traffic, program_seeds
 from test_top import Faults
+from rqc_model import asm
+from rqc_model.asm import OpEntry
 
 REBASE_BLOCKS = (("feedback", 4), ("bundle", 2), ("alu", 1))
 
@@ -38,4 +40,27 @@ async def random_rebase(dut):
         moved = [shot for shot in expected.shots if shot.after != shot.time]
         if not moved:
             faults.add(f"seed {seed}: no shot boundary moved the cursor, so the test checks no rebase")
+    faults.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US_PER_PROGRAM, timeout_unit="us")
+async def late_window_record(dut):
+    """A window queued behind a later window on its feedline is late, and its record keeps its own time."""
+    faults = Faults(dut._log)
+    block = RandomBlock(dut, 901, faults)
+    case = block.case(901, blocks=1, weights=(("alu", 1),))
+    table = case.setup.opcode_table
+    table[0x40] = OpEntry(acq_en=1, acq_len=31, acq_delay=64)
+    table[0x41] = OpEntry(acq_en=1, acq_len=47, acq_delay=0)
+    case.source = """
+        QBUNDLE 2, wait 400
+          0x40 0x0001
+          0x41 0x0002
+        QBUNDLE 1, wait 400
+          0x41 0x0004
+        HALT
+    """
+    case.setup.program = asm.assemble(case.source)
+    expected = await block.program(case)
+    faults.check("late flags of the records", [record.late for record in expected.records], [1, 0, 0])
     faults.finish()

@@ -152,12 +152,16 @@ reason.
   known from outside the block. A read-only REBASE register that reports it
   is proposed for the specification (Shots and commits), and the model takes
   the reported value, but the RTL does not have it yet, so
-  `top_random: random_rebase` fails and the other tests still check such
+  `top_random_host: random_rebase` fails and the other tests still check such
   event times only as lower bounds.
 - A window that reports in the same cycle as its feedline's shot marker is
   counted in the closing shot by the record's shot index but in the next shot
   by the statistics.
 - A snapshot request waits for the next shot boundary and never completes if
   the program closes no further shot.
+- The record of a late window carries the sample at which the muted window
+  started rather than the window's own time. The specification does not say
+  which, the model takes the window's own time, and
+  `top_random_host: late_window_record` fails until the two agree.
 - Top-level tests do not yet cover STOP or reset under traffic. The random
   programs compare neither ERR_INFO nor the activity counters.
