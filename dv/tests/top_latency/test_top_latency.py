@@ -1,0 +1,281 @@
+"""Feedback latency at the pins: conditional pulses 20 cycles and branches 48 cycles after a window."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top_reset"))
+
+import cocotb  # noqa: E402
+
+import host as hostlib  # noqa: E402
+from chosen import ChosenReadout, readout_frequency  # noqa: E402
+from reset_bench import EPOCH, Top, setup_for  # noqa: E402
+from rqc_model import dsp  # noqa: E402
+
+WATCHDOG_US = 400
+
+CONDITIONAL_TARGET = 20
+BRANCH_TARGET = 48
+WINDOW = 64
+# The first window waits for the host to read CURSOR_START and set the outcomes
+FIRST_WAIT = 1200
+FEEDBACK_QUBITS = (0, 1, 2, 3, 8, 9, 10, 11)
+BRANCH_QUBIT = 8
+# Leads searched below the target, for each outcome
+SEARCH = range(BRANCH_TARGET - 4, BRANCH_TARGET - 19, -1)
+
+
+def latency_setup(program):
+    setup = setup_for(program, xy_tones=FEEDBACK_QUBITS, weight_qubits=FEEDBACK_QUBITS)
+    for qubit in FEEDBACK_QUBITS:
+        setup.calibration.tone_freq[16 + qubit] = readout_frequency(qubit)
+        setup.calibration.disc_cos[qubit] = -32767 & 0xFFFF
+    return setup
+
+
+def first_sample(bench, line, first, last):
+    """(timebase cycle, position) of the first non-zero sample of an XY line between two bench cycles."""
+    for cycle in range(first, last + 1):
+        for position, sample in enumerate(dsp.unpack_complex_word(bench.xy_word(cycle, line))):
+            if sample != (0, 0):
+                return bench.timebase_cycle(cycle), position
+    return None
+
+
+async def start_with_outcomes(top, setup, windows):
+    """RUN, then give each window (qubit, offset from CURSOR_START, state) its outcome; return CURSOR_START."""
+    cursor = await top.run()
+    installed = top.bench.timebase_cycle(top.bench.cycle)
+    for qubit, offset, state in windows:
+        top.bench.bridge.expect(qubit, cursor + offset, WINDOW, state)
+    earliest = min(offset for _, offset, _ in windows)
+    if installed + 8 >= (cursor + earliest) >> 2:
+        top.faults.add(f"outcomes set in timebase cycle {installed}, too close to the first window")
+    return cursor
+
+
+def record_bits(expected, line):
+    return [record.bits for record in expected.records if record.line == line]
+
+
+# Conditional pulses
+
+
+def conditional_rounds():
+    """(cycles from the window's last sample to the pulse, outcome per qubit) of every round."""
+    split = dict(zip(FEEDBACK_QUBITS, (1, 0, 1, 0, 0, 1, 0, 1)))
+    swapped = {qubit: 1 - state for qubit, state in split.items()}
+    ones = dict.fromkeys(FEEDBACK_QUBITS, 1)
+    zeros = dict.fromkeys(FEEDBACK_QUBITS, 0)
+    rounds = [(CONDITIONAL_TARGET, split), (CONDITIONAL_TARGET, swapped), (CONDITIONAL_TARGET, ones),
+              (CONDITIONAL_TARGET, zeros)]
+    rounds += [(lead, split if lead % 2 else swapped) for lead in (17, 18, 19, 21, 22)]
+    return rounds
+
+
+ROUND_SPACING = 400
+
+
+def conditional_program(rounds):
+    """Active reset of qubits 0 to 3 and 8 to 11: measure, then X180 if excited, or FLAG if not.
+
+    A window at sample T (a multiple of four) has its last sample in cycle
+    W = T / 4 + 15, so a pulse ``lead`` cycles after it needs a wait of
+    60 + 4 lead samples after the measurement.
+    """
+    lines = []
+    wait = FIRST_WAIT
+    for lead, _ in rounds:
+        pulse_wait = 60 + 4 * lead
+        lines += [
+            f"QBUNDLE 1, wait {wait}",
+            "  MEAS64  0x0f0f",
+            f"QBUNDLE 1, wait {pulse_wait}",
+            "  X180    0x0f0f if own",
+            "QBUNDLE 1, wait 0",
+            "  FLAG    0x0f0f ifnot own",
+        ]
+        wait = ROUND_SPACING - pulse_wait
+    lines.append("HALT")
+    return "\n".join(lines)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def conditional_active_reset(dut):
+    """Conditional pulses on both feedlines start exactly 20 cycles after their windows' last samples, for both outcomes."""
+    top = Top(dut)
+    rounds = conditional_rounds()
+    setup = latency_setup(conditional_program(rounds))
+    top.bench.bridge = ChosenReadout(EPOCH & ~3)
+    await top.bring_up(setup)
+    before = await top.host.lane_counts()
+
+    windows = []
+    for index, (_, states) in enumerate(rounds):
+        windows += [(qubit, FIRST_WAIT + ROUND_SPACING * index, state) for qubit, state in states.items()]
+    cursor = await start_with_outcomes(top, setup, windows)
+    last = await top.finish()
+    expected = top.expect(setup, cursor, last)
+    top.compare_dac(expected, top.run_cycle(cursor), last)
+
+    # The discriminators saw the chosen outcomes
+    for line in range(2):
+        want = [sum(states[8 * line + tone] << tone for tone in range(4)) for _, states in rounds]
+        top.faults.check(f"model: result bits of feedline {line}", record_bits(expected, line), want)
+
+    # Measured at the pins: last window sample to the first DAC sample of the conditional pulse
+    played = []
+    for index, (lead, _) in enumerate(rounds):
+        window_last = ((cursor >> 2) + (FIRST_WAIT + ROUND_SPACING * index) // 4) + WINDOW // 4 - 1
+        for line in (0, 2):
+            found = first_sample(top.bench, line, top.bench.bench_cycle(window_last + 1),
+                                 top.bench.bench_cycle(window_last + 60))
+            seen = None if found is None else found[0] - window_last + found[1] / 4
+            want = lead if lead >= CONDITIONAL_TARGET else None
+            top.faults.check(f"round {index}, XY line {line}: cycles from window to pulse", seen, want)
+            if seen is not None:
+                played.append(lead)
+    smallest = min(played) if played else None
+    dut._log.info(f"conditional pulse: smallest lead that plays is {smallest} cycles after the window's last sample"
+                  f" (target {CONDITIONAL_TARGET})")
+    top.faults.check("smallest conditional lead that plays", smallest, CONDITIONAL_TARGET)
+
+    # Early rounds are unresolved, one X180 and one FLAG event per line each
+    after = await top.host.lane_counts()
+    early = sum(lead < CONDITIONAL_TARGET for lead, _ in rounds)
+    unresolved = [new - old for old, new in zip(before[1], after[1])]
+    top.faults.check("unresolved on XY lines 0 and 2", (unresolved[0], unresolved[2]), (2 * early, 2 * early))
+    top.check_counts("run", before, after, expected)
+    top.faults.check("ERR", sorted(await top.errors()), ["HALT", "UNRESOLVED"])
+    await top.check_results("results", expected)
+    top.check_records("records", await top.records(), expected.records)
+    top.faults.finish()
+
+
+# Branch feedback
+
+
+BLOCK_SPACING = 600
+
+
+def branch_blocks():
+    """(cycles from the window's last sample to the chosen pulse, outcome) of every block."""
+    blocks = [(BRANCH_TARGET, 1), (BRANCH_TARGET, 0)]
+    blocks += [(lead, state) for lead in SEARCH for state in (1, 0)]
+    return blocks
+
+
+def branch_program(blocks):
+    """Measure qubit 8, fetch it, and branch to X90 (excited) or Y90 (ground) on qubit 0."""
+    lines = []
+    wait = FIRST_WAIT
+    for index, (lead, _) in enumerate(blocks):
+        pulse_wait = 60 + 4 * lead
+        lines += [
+            f"QBUNDLE 1, wait {wait}",
+            "  MEAS64  0x0100",
+            "FMR     r1, q8",
+            "ANDI    r2, r1, 1",
+            f"BEQ     r2, r0, ground{index}",
+            f"QBUNDLE 1, wait {pulse_wait}",
+            "  X90     0x0001",
+            f"JAL     r0, done{index}",
+            f"ground{index}: QBUNDLE 1, wait {pulse_wait}",
+            "  Y90     0x0001",
+            f"done{index}: ADDI r3, r3, 1",
+        ]
+        wait = BLOCK_SPACING - pulse_wait
+    lines.append("HALT")
+    return "\n".join(lines)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def branch_feedback(dut):
+    """A branch on a fetched result picks the next pulse, which starts 48 cycles after the window, for both outcomes.
+
+    Leads below 48 cycles search for the smallest one that still plays on
+    time. There issue timing decides, which the specification leaves open, so
+    a pulse may either play exactly as the model says or be late and muted.
+    """
+    top = Top(dut)
+    blocks = branch_blocks()
+    setup = latency_setup(branch_program(blocks))
+    top.bench.bridge = ChosenReadout(EPOCH & ~3)
+    await top.bring_up(setup)
+    bench = top.bench
+    before = await top.host.lane_counts()
+
+    windows = [(BRANCH_QUBIT, FIRST_WAIT + BLOCK_SPACING * index, state) for index, (_, state) in enumerate(blocks)]
+    cursor = await start_with_outcomes(top, setup, windows)
+    last = await top.finish()
+    expected = top.expect(setup, cursor, last)
+    top.faults.check("model: results of qubit 8", record_bits(expected, 1), [state for _, state in blocks])
+
+    # Each chosen pulse either plays as the model says or is muted
+    outcome = {}
+    muted_cycles = set()
+    for index, (lead, _) in enumerate(blocks):
+        window_last = (cursor >> 2) + (FIRST_WAIT + BLOCK_SPACING * index) // 4 + WINDOW // 4 - 1
+        start = window_last + lead
+        span = range(bench.bench_cycle(start - 4), bench.bench_cycle(start + 8) + 1)
+        seen = [bench.xy_word(cycle, 0) for cycle in span]
+        want = [expected.dac_word("xy", 0, bench.timebase_cycle(cycle)) for cycle in span]
+        found = first_sample(bench, 0, bench.bench_cycle(window_last + 1), bench.bench_cycle(window_last + 80))
+        if not any(want):
+            top.faults.add(f"model: no pulse for block {index} near cycle {start}")
+        if seen == want and found == (start, 0):
+            outcome[index] = "on time"
+        elif not any(seen) and found is None:
+            outcome[index] = "late"
+            muted_cycles.update(span)
+        else:
+            outcome[index] = f"wrong, first sample at {found}, expected cycle {start}"
+            top.faults.add(f"block {index} (lead {lead}): the chosen pulse is neither on time nor muted")
+        dut._log.info(f"branch block {index}: lead {lead} cycles, outcome {blocks[index][1]}: {outcome[index]}")
+    for index, (lead, _) in enumerate(blocks):
+        if lead >= BRANCH_TARGET:
+            top.faults.check(f"block {index} at the {BRANCH_TARGET}-cycle target", outcome[index], "on time")
+
+    # Per outcome, the smallest lead from which every longer lead is on time
+    for state, path in ((1, "excited, branch not taken"), (0, "ground, branch taken")):
+        leads = sorted({lead for lead, other in blocks if other == state}, reverse=True)
+        smallest = None
+        for lead in leads:
+            if all(outcome[index] == "on time" for index, block in enumerate(blocks) if block == (lead, state)):
+                smallest = lead
+            else:
+                break
+        if smallest == leads[-1]:
+            top.faults.add(f"{path}: every lead down to {smallest} cycles played on time, so the search missed the limit")
+        wait = None if smallest is None else 60 + 4 * smallest
+        dut._log.info(f"branch feedback, {path}: smallest lead on time is {smallest} cycles after the window's"
+                      f" last sample (wait {wait} samples, target at most {BRANCH_TARGET})")
+
+    # Everything else matches the model
+    for cycle in range(top.run_cycle(cursor), last + 1):
+        timebase_cycle = bench.timebase_cycle(cycle)
+        for line in range(4):
+            if line == 0 and cycle in muted_cycles:
+                continue
+            if bench.xy_word(cycle, line) != expected.dac_word("xy", line, timebase_cycle):
+                top.faults.add(f"XY line {line} in bench cycle {cycle} differs from the model")
+        for line in range(2):
+            if bench.ro_word(cycle, line) != expected.dac_word("ro", line, timebase_cycle):
+                top.faults.add(f"readout line {line} in bench cycle {cycle} differs from the model")
+        for channel in range(16):
+            if bench.flux_word(cycle, channel) != expected.dac_word("flux", channel, timebase_cycle):
+                top.faults.add(f"flux channel {channel} in bench cycle {cycle} differs from the model")
+
+    # Late pulses are counted on lane 0, the first is captured
+    late_blocks = [index for index, text in outcome.items() if text == "late"]
+    after = await top.host.lane_counts()
+    top.faults.check("late on lane 0", after[0][0] - before[0][0], len(late_blocks))
+    errors = ["HALT", "LATE"] if late_blocks else ["HALT"]
+    top.faults.check("ERR", sorted(await top.errors()), errors)
+    if late_blocks:
+        index = late_blocks[0]
+        window_last = (cursor >> 2) + (FIRST_WAIT + BLOCK_SPACING * index) // 4 + WINDOW // 4 - 1
+        top.faults.check("LATE_INFO", await top.host.csr(hostlib.LATE_INFO), 4 * (window_last + blocks[index][0]))
+    await top.check_results("results", expected)
+    top.check_records("records", await top.records(), expected.records)
+    top.faults.finish()
