@@ -649,6 +649,31 @@ Top level
        its own time
      - ``top_random_host: late_window_record`` (known failure)
    * - Reset under traffic
+   * - ``rst_n`` with a write and a read burst in flight and pulses playing:
+       no transfer and zero outputs in reset, an address on both channels in
+       the first cycle after it, reset values, kept memories, a second program
+     - ``top_reset: reset_under_traffic``
+   * - ``CORE_RESET`` with pulses playing, a window open and records pending:
+       lane outputs in the reset, RUN refused, credits read in the first cycle
+       after it, a second program from cleared frames, masks, counts and
+       registers
+     - ``top_reset: core_reset_under_traffic``
+   * - Control and status registers kept through a core reset
+     - ``top_reset: core_reset_keeps_registers``
+   * - STOP while a fetch waits, with a pulse queued and a window open: what
+       was handed to issue plays, the rest is discarded, masks and registers
+       are kept for the next RUN
+     - ``top_reset: stop_mid_program``
+   * - Active reset on both feedlines: conditional pulses start exactly 20
+       cycles after their windows for both outcomes, and leads of 17 to 19
+       cycles are unresolved
+     - ``top_latency: conditional_active_reset``
+   * - Branch feedback at 48 cycles for both outcomes, and the smallest lead
+       on time for each branch path
+     - ``top_latency: branch_feedback``
+   * - Random programs under host backpressure
+     - No test yet
+   * - Phase after wake and 2,000 random commits with no mixed version
      - No test yet
    * - Phase after wake: gated and GATE_FORCE runs give the same DAC words
        as each other and the model, with long gaps, frame updates while
@@ -665,6 +690,60 @@ Top level
        chosen past the last marker, complete at the shots closed
      - ``top_stats: snapshot_of_drained_block``,
        ``snapshot_waits_until_drained``
+
+Latency is measured at the pins. A window's last sample is the last ADC
+sample it takes (cycle ``W``), and the pulse starts at its first non-zero DAC
+sample. The feedline samples come from the device model with the outcome
+chosen per window, on readout tones spaced 1/64 cycle per sample apart so that
+the tones of a feedline do not leak into each other's 64-sample windows.
+Branch feedback is searched from 44 down to 30 cycles for each outcome, since
+the two outcomes take different branch paths. Below 48 cycles a pulse may be
+late, which is legal, so the test only requires that it either plays exactly
+as the model says or is muted and counted.
+
+Every row of the error table has a top-level case. A case checks the ERR bit,
+ERR_INFO, LATE_INFO or HALT_INFO where the row has one, the lane counters,
+irq through the row's own IRQ_EN bit and its clearing, and what the block does
+next against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Test cases
+   * - HALT, ILLEGAL, SPAD
+     - ``top_errors: halt_causes``
+   * - LATE
+     - ``top_review: event_inside_wake_lead``, ``top_latency: branch_feedback``,
+       ``top_errors: interrupt_of_other_rows`` (irq)
+   * - UNRESOLVED
+     - ``top_review: condition_at_deadline``,
+       ``top_latency: conditional_active_reset``,
+       ``top_errors: interrupt_of_other_rows`` (irq)
+   * - DUP_QUBIT, REPLACED
+     - ``top_errors: dup_qubit_and_replaced``
+   * - CUT, both the cut and the dropped pulse on a tone and a flux channel
+     - ``top_errors: cut_and_spacing``
+   * - RECORD_DROP
+     - ``top_review: core_reset_with_records_pending``,
+       ``top_errors: interrupt_of_other_rows`` (irq)
+   * - SAT
+     - ``top_errors: saturation``
+   * - SYNC_IGNORED
+     - ``top_review: sync_with_events_pending``,
+       ``top_errors: interrupt_of_other_rows`` (irq)
+   * - BUSY_WRITE
+     - ``top_review: lane_memory_refused_until_drained`` (envelopes and
+       weights), ``top_errors: busy_program_and_decerr`` (program)
+   * - WINDOW_GAP
+     - ``top_errors: window_gap``
+   * - SYNC_DONE, COMMIT_DONE
+     - ``top: bell_state``, ``top_errors: interrupt_of_other_rows`` (irq)
+   * - DECERR
+     - ``top_errors: busy_program_and_decerr``
+
+The specification gives no lane in ERR_INFO for DUP_QUBIT and no register for
+the count of dropped records, so those two are not checked.
 
 .. list-table::
    :header-rows: 1
