@@ -664,6 +664,13 @@ Top level
        was handed to issue plays, the rest is discarded, masks and registers
        are kept for the next RUN
      - ``top_reset: stop_mid_program``
+   * - STOP while issue waits on a full queue: the bundles that play are
+       exactly the first ones, at least 40 and at most 62 past those due at
+       the STOP
+     - ``top_reset: stop_with_backlog``
+   * - DRAINED in a core reset, and an envelope refused before it is taken in
+       it and plays next
+     - ``top_reset: lane_memory_in_core_reset``
    * - Active reset on both feedlines: conditional pulses start exactly 20
        cycles after their windows for both outcomes, and leads of 17 to 19
        cycles are unresolved
@@ -743,7 +750,12 @@ next against the model.
      - ``top_errors: busy_program_and_decerr``
 
 The specification gives no lane in ERR_INFO for DUP_QUBIT and no register for
-the count of dropped records, so those two are not checked.
+the count of dropped records, so those two are not checked. It also leaves
+open what DRAINED reads in a core reset and how soon the lanes show their
+reset values after either reset is applied. The reset tests take DRAINED as 1
+in a core reset, zero converter buses from the cycle after the first edge that
+samples ``rst_n`` low, and the core-reset values from the fourth cycle after
+the W beat that sets ``CORE_RESET``.
 
 .. list-table::
    :header-rows: 1

@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiResp
 
 import host as hostlib
-from reset_bench import EPOCH, FETCH_THEN_LATE, Top, read_csrs, setup_for, with_program
+from reset_bench import EPOCH, FETCH_THEN_LATE, Top, read_csrs, review, setup_for, with_program
 from rqc_model.top import Record
 
 WATCHDOG_US = 400
@@ -495,3 +495,95 @@ async def stop_mid_program(dut):
     top.faults.check("core state after the second run", await host.csr(hostlib.STATUS) & 3, hostlib.HALTED)
     top.faults.finish()
 
+
+
+BACKLOG_BUNDLES = 120
+BACKLOG_SPACING = 40
+# At the STOP, the queue (32 entries) and the issue FIFO (16) are full behind
+# the pulses already played, so at least this many more bundles were handed over
+HANDED_LEAST = 40
+# ... and at most the arm stage, queue, FIFO, the operation in issue and the pipeline
+HANDED_MOST = 8 + 32 + 16 + 1 + 5
+
+
+def backlog_program(count):
+    lines = []
+    for index in range(count):
+        measured = index % 8 == 7
+        lines.append(f"QBUNDLE {2 if measured else 1}, wait {BACKLOG_SPACING}")
+        lines.append(f"  X90 {0x0001 if index % 2 == 0 else 0x0002}")
+        if measured:
+            lines.append("  MEAS 0x0200")
+    lines.append("HALT")
+    return "\n".join(lines)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def stop_with_backlog(dut):
+    """STOP while issue waits on a full queue: the bundles that play are exactly the first ones, in order."""
+    top = Top(dut)
+    setup = setup_for(backlog_program(BACKLOG_BUNDLES), weight_qubits=(9,))
+    await top.bring_up(setup)
+    host = top.host
+    bench = top.bench
+
+    cursor = await top.run()
+    await top.wait_timebase((cursor >> 2) + 100)
+    mark = top.ports.mark()
+    await host.set_csr(hostlib.CTRL, hostlib.CTRL_STOP)
+    stop_cycle = bench.timebase_cycle(top.ports.transfers("w", mark)[0].cycle)
+    top.faults.check("core state after STOP", await host.csr(hostlib.STATUS) & 3, hostlib.STOPPED)
+    last = await top.finish()
+
+    # The last pulse on XY line 0 gives the number of bundles that played
+    final = None
+    for cycle in range(top.run_cycle(cursor), last + 1):
+        if bench.xy_word(cycle, 0):
+            final = bench.timebase_cycle(cycle)
+    played = 0 if final is None else (4 * final - cursor) // BACKLOG_SPACING
+    started = (4 * stop_cycle - cursor) // BACKLOG_SPACING
+    dut._log.info(f"STOP in timebase cycle {stop_cycle}: {started} bundles due by then, {played} played")
+    if not started + HANDED_LEAST <= played <= min(started + HANDED_MOST, BACKLOG_BUNDLES - 1):
+        top.faults.add(f"{played} bundles played after a STOP with {started} due, outside {HANDED_LEAST} to "
+                       f"{HANDED_MOST} more")
+
+    # Exactly the first bundles, as the model plays them. The model does not
+    # stall issue on the full queue, which moves no event while none is late.
+    expected = top.expect(with_program(setup, backlog_program(played)), cursor, last, exact=False)
+    top.faults.check("model: late events", sum(expected.late_count), 0)
+    top.compare_dac(expected, top.run_cycle(cursor), last)
+    top.faults.check("ERR after STOP", sorted(await top.errors()), sorted(expected.errors - {"HALT"}))
+    await top.check_results("after STOP", expected)
+    top.check_records("after STOP", await top.records(), expected.records)
+    top.faults.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def lane_memory_in_core_reset(dut):
+    """An envelope refused while a pulse waits is taken in the core reset, which drains the block, and plays next."""
+    top = Top(dut)
+    waiting = "QBUNDLE 1, wait 4000\n X90 0x0001\nspin: BEQ r0, r0, spin"
+    setup = setup_for(waiting, xy_tones=(0,))
+    await top.bring_up(setup)
+    host = top.host
+    envelope = review.drive_envelope(scale=-0.5)
+    data = review.complex_bytes(envelope[: review.TONE_SAMPLES])
+
+    await top.run()
+    await top.access("envelope write with a pulse queued", True, hostlib.TONE_ENV, data, AxiResp.SLVERR)
+    await host.set_csr(hostlib.CTRL, hostlib.CTRL_CORE_RESET)
+    status = await host.csr(hostlib.STATUS)
+    top.faults.check("DRAINED in the core reset", status >> 2 & 1, 1)
+    await top.access("envelope write in the core reset", True, hostlib.TONE_ENV, data, AxiResp.OKAY)
+    await host.set_csr(hostlib.CTRL, 0)
+    await top.read_back("envelope after the core reset", hostlib.TONE_ENV, data)
+    top.faults.check("ERR", sorted(await top.errors()), ["BUSY_WRITE"])
+
+    # The next run plays the new envelope
+    second = with_program(setup, "QBUNDLE 1, wait 0\n X90 0x0001\n HALT")
+    second.tone_envelopes = {**setup.tone_envelopes, 0: envelope}
+    await host.load_program(second.program)
+    cursor = await top.run()
+    last = await top.finish()
+    top.compare_dac(top.expect(second, cursor, last), top.run_cycle(cursor), last)
+    top.faults.finish()
