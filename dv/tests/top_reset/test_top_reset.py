@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiResp
 
 import host as hostlib
-from reset_bench import EPOCH, FETCH_THEN_LATE, Top, read_csrs, review, setup_for, with_program
+from reset_bench import ALL_ERRORS, EPOCH, FETCH_THEN_LATE, Top, read_csrs, review, setup_for, with_program
 from rqc_model.top import Record
 
 WATCHDOG_US = 400
@@ -86,8 +86,12 @@ async def reset_under_traffic(dut):
     new_scratch = scratch_bytes(0x70000000)
     await host.write(hostlib.SCRATCHPAD, old_scratch)
 
-    # Pulses and windows running, a write and a read burst in flight
+    # Pulses and windows running, irq raised by a refused write, a write and a read burst in flight
     cursor = await top.run()
+    await host.set_csr(hostlib.IRQ_EN, ALL_ERRORS)
+    await top.access("program write while running", True, hostlib.PROGRAM, bytes(8), AxiResp.SLVERR)
+    await top.settle()
+    top.faults.check("irq before rst_n", top.irq_pin(), 1)
     await top.wait_timebase((cursor >> 2) + 100)
     mark = top.ports.mark()
     write = cocotb.start_soon(host.axi.write(hostlib.SCRATCHPAD, new_scratch[:2048]))
