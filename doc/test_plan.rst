@@ -701,8 +701,9 @@ Top level
 Latency is measured at the pins. A window's last sample is the last ADC
 sample it takes (cycle ``W``), and the pulse starts at its first non-zero DAC
 sample. The feedline samples come from the device model with the outcome
-chosen per window, on readout tones spaced 1/64 cycle per sample apart so that
-the tones of a feedline do not leak into each other's 64-sample windows.
+chosen per window, on readout tones placed on a grid of 1/64 cycle per sample
+so that the tones of a feedline do not leak into each other's 64-sample
+windows.
 Branch feedback is searched from 44 down to 30 cycles for each outcome, since
 the two outcomes take different branch paths. Below 48 cycles a pulse may be
 late, which is legal, so the test only requires that it either plays exactly
