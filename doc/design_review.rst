@@ -144,3 +144,102 @@ named as ``test``: testcase, after the make target ``make test-NAME``.
        free entries, and cancelled windows never write records.
      - ``results``: core_reset; ``top_review``:
        core_reset_with_records_pending
+
+Timing and power changes
+------------------------
+
+These rows review the changes made for timing and power: the clock gates of
+the queue storage, arm slots and lane counters, the tone and flux stages that
+moved out of the event cycle, the pipelined classical pipeline, host port and
+quantum issue, and the specification's REBASE register, drained-block
+snapshot, line order of windows and markers and late-window start. We
+recomputed the budgets from the stated stages. A conditional pulse plays at
+``W + 20`` (result seen at ``W + 10``, decision at ``C - 10``), so it meets
+20 cycles exactly. Branch feedback reaches the DAC port at ``W + 37``: FMR
+leaves EX in ``W + 10``, the branch redirects in ``W + 11``, the target is
+fetched in ``W + 12``, its first queue write follows 10 cycles later, release
+3 cycles after that and the minimum lead of 12, so 11 of the 48 cycles are
+spare as long as no shot boundary lies between the FMR and the target. The
+retimed tone and flux stages still load the DAC register at ``E + 7``, so the
+lane depth stays at 8. The cases marked as shown were run on the timeline
+unit testbench as one-off cases, which are not in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - QSHOT at time T is followed by a window on another tone of the same
+       feedline at T (a bundle with wait 0 and no acquisition delay). The
+       older window, the marker and the younger window leave the arm stage
+       together and are presented in one cycle, and the lane inputs do not
+       say which window was queued after the marker. The readout holds the
+       marker until every window presented with it has reported, so the
+       younger window's record and shot bits go to the closing shot, while
+       line order puts it in the next one. Nothing is flagged.
+     - High
+     - Open. The timeline should mark each window presented with a marker as
+       queued before or after it, and readout and results should file a
+       marked window under the next shot. A per-report count of markers
+       still pending cannot be formed without that bit.
+     - Shown: older window, marker and younger window at one time are all
+       presented in one cycle. A top-level accumulation test with a
+       measurement at the marker's time is not written
+   * - A 1,024-sample window due 5 cycles after its write is late, is
+       released after ``C - 10`` and starts 10 cycles after its own time.
+       The next window on that tone, 16 samples after the late window's own
+       end, is on time but gap-muted, because the gap counts from the late
+       window's real end. If the late window starts more than ``N + 16``
+       samples late (``N`` the next window's length), the next window also
+       reports first, since a muted result reports at its own end. The
+       sequence numbers then belong to the wrong windows and records leave
+       window order. A normal window placed after that one runs and reports
+       before the late window too, so an FMR for it returns the late
+       window's bit 0 and late flag instead of its own result.
+     - Medium
+     - Open. A muted window reads no weights, so it should not move its
+       tone's gap limit, and a muted result should not report before an
+       older window of its tone. The reference model counts the gap from
+       the queued time and pairs results with windows in queue order, so it
+       shows neither effect.
+     - Shown: the second window is presented with ``win_gap`` set. A
+       readout or top-level test of the order is not written
+   * - Four operations on q0 to q3 at time T, each with a frame turn and a
+       pulse, fill the eight arm slots of XY lane 0. A phase update on q0 at
+       ``T + 4``, written 50 cycles ahead, finds no room until the group
+       leaves at ``C - 10`` (``C`` the group's cycle), is released at
+       ``C - 9`` and is muted as late,
+       so every later pulse on q0 has the wrong frame. Any event on that
+       line due in the two cycles after such a group fails the same way,
+       because the arm stage is sized for one sample while all entries of a
+       cycle leave together.
+     - Medium
+     - Open. Size the arm stage for the events of three consecutive cycles,
+       or state the limit in the specification as a programming rule.
+     - Shown: ``LANE_CNT[0]`` counts one late event. Not in the suite
+   * - SYNC is armed and the host writes RUN, which takes effect in cycle
+       ``P`` and sets the cursor from that cycle's timebase. If ``sync_in``
+       rises in ``P``, the registered edge is judged in ``P + 1`` against
+       the registered ``drained``, which still shows the stopped core, so
+       the timebase reads EPOCH in ``P + 2`` while the core runs. Every
+       event of the run is then late (EPOCH above the old timebase) or
+       waits for the difference (EPOCH below it).
+     - Medium
+     - Open. Judge SYNC against the core state of the same cycle and a RUN
+       in that cycle or the one before, not only the registered
+       ``drained``.
+     - Not written
+   * - A program ends with QSHOT and HALT while issue waits at that boundary
+       for record credits. The host starts the next program, and RUN sets
+       REBASE to CURSOR_START with count 0. When the credits return, issue
+       leaves the old boundary and the count becomes 1, so a host or test
+       that takes count 1 for the new program's first QSHOT uses the wrong
+       cursor.
+     - Low
+     - Open. Count only boundaries handed to issue after the RUN, or let a
+       RUN take effect only once issue is idle, and say which in the
+       specification.
+     - Not written
