@@ -264,13 +264,16 @@ class Timeline:
         line = lane - LANE_ACQ0
         length = max(event.win_len, MIN_WINDOW - 1) + 1
         first = mask_bits(event.tones)[0] if event.tones else 0
+        # A late window that leaves after its entry cycle starts that much later,
+        # and its gap, result and record go by the sample it starts at
+        start = 4 * (cycle + ENTRY_LEAD) + event.position
         for tone in mask_bits(event.tones):
             qubit = 8 * line + tone
             previous = self.window_end[qubit]
-            gap = previous is not None and event.time - (previous + 1) < WINDOW_GAP
+            gap = previous is not None and start - (previous + 1) < WINDOW_GAP
             if gap:
                 self.reports.append(Report("WINDOW_GAP", cycle, lane, qubit, event.time))
-            self.window_end[qubit] = event.time + length - 1
+            self.window_end[qubit] = start + length - 1
             inputs.windows[qubit] = WindowInput(
                 pos=event.position,
                 len_m1=length - 1,
@@ -280,7 +283,7 @@ class Timeline:
                 first=int(tone == first),
                 mask=event.tones,
                 credit=event.win_credit,
-                time=event.time,
+                time=start,
                 line=line,
             )
 
