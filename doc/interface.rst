@@ -783,7 +783,12 @@ The lane timing constants are in cycles before an event's cycle ``C``.
 Each queue holds 32 entries and releases its head, one a cycle, into its
 lane's arm stage of eight entries when the head's cycle ``C`` is at most 20
 cycles ahead and the arm stage has room. The head is released even if its time
-is already past. An event is late when it is released after cycle ``C - 12``,
+is already past. All entries of a cycle leave the arm stage together in their
+entry cycle and free their slots for releases from the next cycle on, so an
+event due in the two cycles after a cycle whose events fill all eight slots of
+its line finds no room in time and is late. A program must keep such events
+apart, for example by placing them at least three cycles (12 samples) after a
+full group. An event is late when it is released after cycle ``C - 12``,
 or when its time is earlier than the time of the event released before it on
 the same queue. A late pulse or phase update is muted and never emitted; a
 late window runs muted and still produces a result flagged late. A late
