@@ -220,31 +220,41 @@ class RandomBlock:
         if poller is not None:
             poller.stop = True
             await poller.task
-            reported = poller.values
-            first = reported.get(0)
-            if first != cursor:
-                self.faults.add(f"seed {case.seed}: REBASE after RUN reads {first}, expected CURSOR_START {cursor}")
+            reported = poller.since_run(cursor)
+            if reported is None:
+                self.faults.add(f"seed {case.seed}: REBASE never read CURSOR_START {cursor} with count 0 after RUN")
         expected = self.expect(case, cursor, readback["last"], rebase=reported)
         self.compare(case, expected, readback, popped, extra)
         return expected
 
 
 class RebasePoller:
-    """Reads REBASE while the program runs and keeps one cursor per boundary count."""
+    """Reads REBASE while the program runs and keeps one cursor per boundary count.
+
+    Polling starts before RUN, so the first reads may still show the value the
+    previous run left. Reads count from the first one that shows this run's
+    CURSOR_START with count zero.
+    """
 
     def __init__(self, block):
         self.block = block
-        self.values = {}
+        self.reads = []
         self.stop = False
         self.task = None
 
     async def run(self):
         while not self.stop:
             value = await self.block.host.csr(REBASE)
-            count = value >> 48
-            cursor = value & ((1 << 48) - 1)
-            if self.values.setdefault(count, cursor) != cursor:
-                self.block.faults.add(f"REBASE count {count} read with cursors {self.values[count]} and {cursor}")
+            self.reads.append((value >> 48, value & ((1 << 48) - 1)))
+
+    def since_run(self, cursor_start):
+        if (0, cursor_start) not in self.reads:
+            return None
+        values = {}
+        for count, cursor in self.reads[self.reads.index((0, cursor_start)):]:
+            if values.setdefault(count, cursor) != cursor:
+                self.block.faults.add(f"REBASE count {count} read with cursors {values[count]} and {cursor}")
+        return values
 
 
 def complex_bytes(samples):
