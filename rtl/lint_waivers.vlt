@@ -31,7 +31,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_sincos.v" -match "*'phase'[3:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_sincos.v" -match "*'sine_product'[19:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_sincos.v" -match "*'cosine_product'[19:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_phase_acc.v" -match "*'freq'[31:30]*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'new_gain_product'[15:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'play_gain_product'[15:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_tone_player.v" -match "*'product_*'[32,11:0]*"
 
 // Tone player: envelope offsets are taken modulo 2,048 samples

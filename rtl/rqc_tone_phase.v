@@ -1,11 +1,11 @@
 `include "rqc_defs.vh"
 
 // Frame and per-sample phase of one tone, then sine and cosine.
-// In the event cycle we apply the phase increments at their own positions,
-// form the phase of every position of the DAC cycle eight cycles ahead from
-// the running accumulator, and hand it to one sine/cosine pipe per position.
-// The frame only moves on events, so it is the same whether or not the lane
-// clock was gated in between.
+// In the event cycle we form the phase of every position of the DAC cycle
+// eight cycles ahead from the running accumulator and the frame, with the
+// increments of the cycle applied at their own positions, and hand it to one
+// sine/cosine pipe per position. The frame only moves on events, so it is the
+// same whether or not the lane clock was gated in between.
 module rqc_tone_phase (
     input  wire        lane_clk,
     input  wire        core_rst_n,
@@ -14,6 +14,7 @@ module rqc_tone_phase (
     input  wire [31:0] acc,
     input  wire [31:0] freq,
     input  wire [ 3:0] sample_live,
+    input  wire        phase_enable,
     output wire [71:0] sin,
     output wire [71:0] cos
 );
@@ -22,54 +23,27 @@ module rqc_tone_phase (
   localparam integer TRIG_W = `RQC_TRIG_W;
   localparam integer LOOKAHEAD = `RQC_LANE_LEAD * POSITIONS;
 
-  // Frame at each position
-  reg     [            15:0] frame_reg;
-  reg     [POSITIONS*16-1:0] frame_at;
-  reg     [            15:0] frame_run;
-  integer                    k;
+  // Increments of the cycle
+  wire [POSITIONS*16-1:0] inc = phase_valid ? phase_inc : {POSITIONS * 16{1'b0}};
 
-  always @(*) begin
-    frame_run = frame_reg;
-    for (k = 0; k < POSITIONS; k = k + 1) begin
-      if (phase_valid) begin
-        frame_run = frame_run + phase_inc[k*16+:16];
-      end
-      frame_at[k*16+:16] = frame_run;
-    end
-  end
+  // Frame after the cycle
+  reg  [            15:0] frame_reg;
+  wire [            15:0] frame_end = frame_reg + inc[15:0] + inc[31:16] + inc[47:32] + inc[63:48];
 
   always @(posedge lane_clk) begin
     if (!core_rst_n) begin
       frame_reg <= 16'd0;
     end else if (phase_valid) begin
-      frame_reg <= frame_run;
+      frame_reg <= frame_end;
     end
   end
 
-  // Phase of each position in the DAC cycle
-  // The accumulator advances 4f a cycle, so the DAC cycle's value is acc +
-  // 32f. The operands are masked while nothing plays, because acc moves every
-  // cycle.
-  wire        any_live = |sample_live;
-  wire [31:0] acc_masked = any_live ? acc : 32'd0;
-  wire [31:0] freq_masked = any_live ? freq : 32'd0;
-  wire [31:0] lead = acc_masked + (freq_masked << $clog2(LOOKAHEAD));
-  wire [31:0] freq_triple = freq_masked + (freq_masked << 1);
-
-  reg  [31:0] phase_next                                             [0:POSITIONS-1];
-  reg  [31:0] step;
-
-  always @(*) begin
-    for (k = 0; k < POSITIONS; k = k + 1) begin
-      case (k)
-        0: step = 32'd0;
-        1: step = freq_masked;
-        2: step = freq_masked << 1;
-        default: step = freq_triple;
-      endcase
-      phase_next[k] = lead + step + {frame_at[k*16+:16], 16'd0};
-    end
-  end
+  // Accumulator operand
+  // The accumulator moves every cycle, so it is held at zero unless a pulse
+  // plays or arrives, and the adders then hold still. The frequency only
+  // changes at a commit and needs no mask. The DAC cycle's value is acc + 32f.
+  wire [31:0] acc_masked = phase_enable ? acc : 32'd0;
+  wire [31:0] lead = freq << $clog2(LOOKAHEAD);
 
   // Sine and cosine, three stages behind the phase register
   reg [POSITIONS-1:0] live_read_reg;
@@ -91,11 +65,26 @@ module rqc_tone_phase (
   genvar position;
   generate
     for (position = 0; position < POSITIONS; position = position + 1) begin : g_position
+
+      // Phase of the position, acc + 32f + kf + ((theta + d_0 + .. + d_k) << 16)
+      // We write it as one sum so that synthesis builds one carry-save tree
+      // with one carry chain, rather than the frame prefix, the lead and the
+      // step one after another.
+      localparam [1:0] STEP = position;
+
+      wire [31:0] step_one = STEP[0] ? freq : 32'd0;
+      wire [31:0] step_two = STEP[1] ? {freq[30:0], 1'b0} : 32'd0;
+      wire [15:0] inc_1 = position >= 1 ? inc[31:16] : 16'd0;
+      wire [15:0] inc_2 = position >= 2 ? inc[47:32] : 16'd0;
+      wire [15:0] inc_3 = position >= 3 ? inc[63:48] : 16'd0;
+      wire [31:0] phase_next = acc_masked + lead + step_one + step_two + {frame_reg, 16'd0} +
+          {inc[15:0], 16'd0} + {inc_1, 16'd0} + {inc_2, 16'd0} + {inc_3, 16'd0};
+
       reg [31:0] phase_reg;
 
       always @(posedge lane_clk) begin
         if (sample_live[position]) begin
-          phase_reg <= phase_next[position];
+          phase_reg <= phase_next;
         end
       end
 

@@ -31,6 +31,7 @@ module rqc_tone_player #(
     output wire [127:0] host_rdata,
     // positions playing in the event cycle, for the phase path
     output wire [  3:0] sample_live,
+    output wire         phase_enable,
     // scaled envelope, four cycles before the DAC cycle
     output reg  [ 79:0] scaled_i,
     output reg  [ 79:0] scaled_q,
@@ -57,7 +58,7 @@ module rqc_tone_player #(
   reg  [       10:0] play_half_reg;
   reg  [       12:0] play_hold_end_reg;
   reg  [       11:0] play_flat_reg;
-  reg  [       15:0] play_gain_reg;
+  reg  [       15:0] play_amp_reg;
   reg  [ WORD_W-1:0] play_word_reg;
   reg                started_reg;
 
@@ -68,9 +69,21 @@ module rqc_tone_player #(
   wire               new_real = pulse_valid && (pulse_len != 12'd0);
   wire               accept = new_real && !started_reg;
   wire               drop = new_real && started_reg;
-  wire [       15:0] new_amp = accept ? pulse_amp : 16'd0;
-  wire [       31:0] new_gain_product = cal_amp * new_amp;
-  wire [       15:0] new_gain = new_gain_product[31:16];
+
+  // Pulse gain, g = (A a) >> 16
+  // We multiply from the held amplitude in the cycle after the event and
+  // register the product, which the select stage needs a cycle later still.
+  // A only changes at a commit, and a commit waits for the line to drain.
+  wire [       31:0] play_gain_product = cal_amp * play_amp_reg;
+  reg  [       15:0] play_gain_reg;
+
+  always @(posedge lane_clk) begin
+    if (!core_rst_n) begin
+      play_gain_reg <= 16'd0;
+    end else if (started_reg) begin
+      play_gain_reg <= play_gain_product[31:16];
+    end
+  end
 
   // Envelope offset under the flat-top rule
   `include "rqc_flat_top.vh"
@@ -189,7 +202,7 @@ module rqc_tone_player #(
       play_half_reg     <= 11'd0;
       play_hold_end_reg <= 13'd0;
       play_flat_reg     <= 12'd0;
-      play_gain_reg     <= 16'd0;
+      play_amp_reg      <= 16'd0;
       play_word_reg     <= {WORD_W{1'b0}};
       started_reg       <= 1'b0;
       std_cs_reg        <= 2'b00;
@@ -208,7 +221,7 @@ module rqc_tone_player #(
         play_half_reg     <= new_half;
         play_hold_end_reg <= new_hold_end;
         play_flat_reg     <= pulse_flat;
-        play_gain_reg     <= new_gain;
+        play_amp_reg      <= pulse_amp;
         play_word_reg     <= new_last_word;
       end else if (play_active_reg) begin
         play_active_reg <= play_base_step < {1'b0, play_total_reg};
@@ -301,15 +314,13 @@ module rqc_tone_player #(
   reg  [       POSITIONS-1:0] read_new_reg;
   reg  [POSITIONS*WORD_W-1:0] read_word_reg;
   reg  [     POSITIONS*2-1:0] read_sub_reg;
-  reg  [                15:0] read_gain_old_reg;
-  reg  [                15:0] read_gain_new_reg;
+  reg                         read_old_reg;
 
   reg  [       POSITIONS-1:0] select_live_reg;
   reg  [       POSITIONS-1:0] select_new_reg;
   reg  [POSITIONS*WORD_W-1:0] select_word_reg;
   reg  [     POSITIONS*2-1:0] select_sub_reg;
   reg  [                15:0] select_gain_old_reg;
-  reg  [                15:0] select_gain_new_reg;
 
   wire [       POSITIONS-1:0] plan_live = old_live | new_live;
 
@@ -319,31 +330,31 @@ module rqc_tone_player #(
       read_new_reg        <= {POSITIONS{1'b0}};
       read_word_reg       <= {POSITIONS * WORD_W{1'b0}};
       read_sub_reg        <= {POSITIONS * 2{1'b0}};
-      read_gain_old_reg   <= 16'd0;
-      read_gain_new_reg   <= 16'd0;
+      read_old_reg        <= 1'b0;
       select_live_reg     <= {POSITIONS{1'b0}};
       select_new_reg      <= {POSITIONS{1'b0}};
       select_word_reg     <= {POSITIONS * WORD_W{1'b0}};
       select_sub_reg      <= {POSITIONS * 2{1'b0}};
       select_gain_old_reg <= 16'd0;
-      select_gain_new_reg <= 16'd0;
     end else begin
       read_live_reg       <= plan_live;
       read_new_reg        <= new_live;
       read_word_reg       <= plan_word;
       read_sub_reg        <= plan_sub;
-      read_gain_old_reg   <= (|old_live) ? play_gain_reg : 16'd0;
-      read_gain_new_reg   <= new_gain;
+      read_old_reg        <= |old_live;
       select_live_reg     <= read_live_reg;
       select_new_reg      <= read_new_reg;
       select_word_reg     <= read_word_reg;
       select_sub_reg      <= read_sub_reg;
-      select_gain_old_reg <= read_gain_old_reg;
-      select_gain_new_reg <= read_gain_new_reg;
+      select_gain_old_reg <= read_old_reg ? play_gain_reg : 16'd0;
     end
   end
 
-  assign sample_live = plan_live;
+  assign sample_live  = plan_live;
+
+  // A superset of |sample_live straight from registers, so the phase adders
+  // do not wait for the plan
+  assign phase_enable = play_active_reg || pulse_valid;
 
   // Sample select
   reg [            DATA_W-1:0] select_word;
@@ -370,7 +381,7 @@ module rqc_tone_player #(
       if (select_live_reg[slot]) begin
         env_i_next[slot*SAMPLE_W+:SAMPLE_W] = select_sample[15:0];
         env_q_next[slot*SAMPLE_W+:SAMPLE_W] = select_sample[31:16];
-        gain_next[slot*16+:16] = select_new_reg[slot] ? select_gain_new_reg : select_gain_old_reg;
+        gain_next[slot*16+:16] = select_new_reg[slot] ? play_gain_reg : select_gain_old_reg;
       end
     end
   end

@@ -60,6 +60,7 @@ module rqc_tone_synth #(
   generate
     for (tone = 0; tone < TONES; tone = tone + 1) begin : g_tone
       wire [POSITIONS-1:0] sample_live;
+      wire                 phase_enable;
 
       rqc_phase_acc u_acc (
           .clk             (clk),
@@ -89,6 +90,7 @@ module rqc_tone_synth #(
           .lmem_wdata  (lmem_wdata),
           .host_rdata  (tone_host_rdata[tone*128+:128]),
           .sample_live (sample_live),
+          .phase_enable(phase_enable),
           .scaled_i    (scaled_i[tone*POSITIONS*U_W+:POSITIONS*U_W]),
           .scaled_q    (scaled_q[tone*POSITIONS*U_W+:POSITIONS*U_W]),
           .scaled_valid(scaled_valid[tone*POSITIONS+:POSITIONS]),
@@ -97,15 +99,16 @@ module rqc_tone_synth #(
       );
 
       rqc_tone_phase u_phase (
-          .lane_clk   (lane_clk),
-          .core_rst_n (core_rst_n),
-          .phase_valid(tone_phase_valid[tone]),
-          .phase_inc  (tone_phase_inc[tone*64+:64]),
-          .acc        (acc_out[tone*32+:32]),
-          .freq       (tone_freq[tone*32+:32]),
-          .sample_live(sample_live),
-          .sin        (sin[tone*POSITIONS*TRIG_W+:POSITIONS*TRIG_W]),
-          .cos        (cos[tone*POSITIONS*TRIG_W+:POSITIONS*TRIG_W])
+          .lane_clk    (lane_clk),
+          .core_rst_n  (core_rst_n),
+          .phase_valid (tone_phase_valid[tone]),
+          .phase_inc   (tone_phase_inc[tone*64+:64]),
+          .acc         (acc_out[tone*32+:32]),
+          .freq        (tone_freq[tone*32+:32]),
+          .sample_live (sample_live),
+          .phase_enable(phase_enable),
+          .sin         (sin[tone*POSITIONS*TRIG_W+:POSITIONS*TRIG_W]),
+          .cos         (cos[tone*POSITIONS*TRIG_W+:POSITIONS*TRIG_W])
       );
     end
   endgenerate
