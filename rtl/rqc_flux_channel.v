@@ -61,7 +61,7 @@ module rqc_flux_channel #(
   reg         [       10:0] play_half_reg;
   reg         [       12:0] play_hold_end_reg;
   reg         [       11:0] play_flat_reg;
-  reg         [       15:0] play_gain_reg;
+  reg         [       15:0] play_amp_reg;
   reg         [ WORD_W-1:0] play_word_reg;
   reg         [MIN_GAP-2:0] recent_reg;
 
@@ -74,10 +74,21 @@ module rqc_flux_channel #(
   wire                      drop = new_real && (|recent_reg);
 
   // Effective scale, g = (S a) >>> 16
+  // We multiply from the held amplitude in the cycle after the event, well
+  // before the select stage needs the product. S only changes at a commit,
+  // and a commit waits for the lane to drain.
   wire signed [       31:0] scale_wide = $signed({{16{scale[15]}}, scale});
-  wire signed [       31:0] amp_wide = $signed({16'd0, accept ? pulse_amp : 16'd0});
+  wire signed [       31:0] amp_wide = $signed({16'd0, play_amp_reg});
   wire signed [       31:0] gain_product = scale_wide * amp_wide;
-  wire        [       15:0] new_gain = gain_product[31:16];
+  reg         [       15:0] play_gain_reg;
+
+  always @(posedge lane_clk) begin
+    if (!core_rst_n) begin
+      play_gain_reg <= 16'd0;
+    end else if (recent_reg[0]) begin
+      play_gain_reg <= gain_product[31:16];
+    end
+  end
 
   // Envelope offset under the flat-top rule
   `include "rqc_flat_top.vh"
@@ -148,7 +159,7 @@ module rqc_flux_channel #(
       play_half_reg     <= 11'd0;
       play_hold_end_reg <= 13'd0;
       play_flat_reg     <= 12'd0;
-      play_gain_reg     <= 16'd0;
+      play_amp_reg      <= 16'd0;
       play_word_reg     <= {WORD_W{1'b0}};
       recent_reg        <= {(MIN_GAP - 1) {1'b0}};
     end else begin
@@ -161,7 +172,7 @@ module rqc_flux_channel #(
         play_half_reg     <= new_half;
         play_hold_end_reg <= new_hold_end;
         play_flat_reg     <= pulse_flat;
-        play_gain_reg     <= new_gain;
+        play_amp_reg      <= pulse_amp;
         play_word_reg     <= new_last_word;
       end else if (play_active_reg) begin
         play_active_reg <= play_base_step < {1'b0, play_total_reg};
@@ -299,25 +310,43 @@ module rqc_flux_channel #(
   // Plan delay to the select stage
   wire    [PLAN_W-1:0] plan_now = {new_live, old_live | new_live, plan_word, plan_sub};
   reg     [PLAN_W-1:0] plan_delay_reg                                                  [0:DELAY-1];
-  reg     [      15:0] gain_old_reg                                                    [0:DELAY-1];
-  reg     [      15:0] gain_new_reg                                                    [0:DELAY-1];
+  reg     [      15:0] gain_old_reg                                                    [1:DELAY-1];
+  reg     [      15:0] gain_new_reg                                                    [2:DELAY-1];
   integer              stage;
+
+  // The gain of the running pulse is in play_gain_reg one cycle after the
+  // plan and that of a new pulse two cycles after, so the gains join the
+  // delay line there.
+  localparam integer LIVE_LSB = POSITIONS * (SUB_W + WORD_W);
+  localparam integer NEW_LSB = POSITIONS * (SUB_W + WORD_W + 1);
+
+  wire [POSITIONS-1:0] first_live = plan_delay_reg[0][LIVE_LSB+:POSITIONS];
+  wire [POSITIONS-1:0] first_new = plan_delay_reg[0][NEW_LSB+:POSITIONS];
+  wire [POSITIONS-1:0] second_new = plan_delay_reg[1][NEW_LSB+:POSITIONS];
 
   always @(posedge lane_clk) begin
     if (!core_rst_n) begin
       for (stage = 0; stage < DELAY; stage = stage + 1) begin
         plan_delay_reg[stage] <= {PLAN_W{1'b0}};
-        gain_old_reg[stage]   <= 16'd0;
-        gain_new_reg[stage]   <= 16'd0;
+      end
+      for (stage = 1; stage < DELAY; stage = stage + 1) begin
+        gain_old_reg[stage] <= 16'd0;
+      end
+      for (stage = 2; stage < DELAY; stage = stage + 1) begin
+        gain_new_reg[stage] <= 16'd0;
       end
     end else begin
       plan_delay_reg[0] <= plan_now;
-      gain_old_reg[0]   <= (|old_live) ? play_gain_reg : 16'd0;
-      gain_new_reg[0]   <= new_gain;
       for (stage = 1; stage < DELAY; stage = stage + 1) begin
         plan_delay_reg[stage] <= plan_delay_reg[stage-1];
-        gain_old_reg[stage]   <= gain_old_reg[stage-1];
-        gain_new_reg[stage]   <= gain_new_reg[stage-1];
+      end
+      gain_old_reg[1] <= (|(first_live & ~first_new)) ? play_gain_reg : 16'd0;
+      for (stage = 2; stage < DELAY; stage = stage + 1) begin
+        gain_old_reg[stage] <= gain_old_reg[stage-1];
+      end
+      gain_new_reg[2] <= (|second_new) ? play_gain_reg : 16'd0;
+      for (stage = 3; stage < DELAY; stage = stage + 1) begin
+        gain_new_reg[stage] <= gain_new_reg[stage-1];
       end
     end
   end
