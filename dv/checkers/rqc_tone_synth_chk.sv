@@ -89,6 +89,27 @@ module rqc_tone_player_chk (
 
 endmodule
 
+module rqc_tone_mix_chk #(
+    parameter int TONES = 4
+) (
+    input logic                lane_clk,
+    input logic                core_rst_n,
+    input logic [ TONES*4-1:0] scaled_valid,
+    input logic [TONES*80-1:0] scaled_i,
+    input logic [TONES*80-1:0] scaled_q
+);
+
+  // The complex multipliers see u of zero on every position that plays
+  // nothing
+  for (genvar l = 0; l < TONES * 4; l++) begin : g_lane
+    a_idle_u_zero :
+    assert property (@(posedge lane_clk) disable iff (!core_rst_n)
+        !scaled_valid[l] |-> (scaled_i[l*20+:20] == 0 && scaled_q[l*20+:20] == 0))
+    else $error("tone mix: idle position %0d has a non-zero scaled envelope", l);
+  end
+
+endmodule
+
 module rqc_tone_synth_line_chk (
     input logic         clk,
     input logic         core_rst_n,
@@ -138,4 +159,14 @@ bind rqc_tone_synth rqc_tone_synth_line_chk u_chk (
     .busy      (busy),
     .dac_data  (dac_data),
     .sat_pulse (sat_pulse)
+);
+
+bind rqc_tone_mix rqc_tone_mix_chk #(
+    .TONES(TONES)
+) u_chk (
+    .lane_clk    (lane_clk),
+    .core_rst_n  (core_rst_n),
+    .scaled_valid(scaled_valid),
+    .scaled_i    (scaled_i),
+    .scaled_q    (scaled_q)
 );
