@@ -587,13 +587,15 @@ envelope read to the DAC register is on ``lane_clk``:
      - Phase
    * - ``E``
      - Plan the four samples of the DAC cycle, read the new pulse's first
-       words in free banks, load the read address register, ``g = (A a) >> 16``
-     - Frame at each position, ``acc + 32f + kf + (theta_k << 16)``
+       words in free banks, load the read address register, hold ``a``
+     - ``acc + 32f + kf + ((theta + d_0 + .. + d_k) << 16)`` for every
+       position as one sum
    * - ``E + 1``
-     - Read the remaining words
+     - Read the remaining words, ``g = (A a) >> 16``
      - Table lookup
    * - ``E + 2``
-     - Select the samples from the last three words of each bank
+     - Select the samples from the last three words of each bank and the
+       gain of each position
      - Slope product and sum
    * - ``E + 3``
      - ``u = (v g + 2^11) >>> 12``
@@ -610,6 +612,19 @@ envelope read to the DAC register is on ``lane_clk``:
    * - ``E + 7``
      - ``>>> 21``, saturation, DAC register
      -
+
+The event cycle only does what cannot wait. The plan depends on the pulse
+fields, and the phase sum on the accumulator of that very cycle, so these two
+run side by side and neither waits for the other. The phase sum takes the
+accumulator masked to zero unless a pulse plays or arrives
+(``play_active_reg`` or ``tone_pulse_valid``), which is known straight from
+registers, and the plan's live bits only decide which positions load their
+phase register. The increments of the cycle (``d_j``, zero without
+``tone_phase_valid``) and the frame go into the same sum as the accumulator
+and the frequency terms, so synthesis builds one carry-save tree with a
+single carry chain. The frequency needs no mask because it only changes at a
+commit. The gain multiply runs in ``E + 1`` from the held amplitude, and the
+select stage takes the new pulse's gain from its register in ``E + 2``.
 
 Each tone needs at most two new envelope words when a pulse starts and one a
 cycle after that, and the two banks give two reads a cycle. Reads for the
@@ -630,9 +645,10 @@ not come, and it is reported like a cut. A pulse of length zero is ignored
 The accumulator is ``acc_reg`` masked to zero in the ``sync_clear_pulse``
 cycle, so ``acc_out`` reads zero in that cycle as the specification asks,
 from a register and one gate. The phase path forms the DAC cycle's
-accumulator as ``acc + 32f`` in cycle ``E``. This is exact because ``f``
-changes only at a commit, which waits for a drained timeline, and SYNC clears
-only a drained block, and issue puts the next event at least 24 cycles later.
+accumulator as ``acc + 32f`` in cycle ``E`` and the gain from ``A`` in
+``E + 1``. This is exact because ``f`` and ``A`` change only at a commit,
+which waits for a drained timeline, and SYNC clears only a drained block, and
+issue puts the next event at least 24 cycles later.
 
 ``cut_pulse`` and ``cut_tone`` (the global tone number, the lowest one when
 several tones cut in a cycle) are registered on ``clk`` and are high in
@@ -672,15 +688,35 @@ on its own lane clock ``lane_clk[c]`` (lane ``6 + c`` at the top).
      - ``dac_flux_data[CHANNELS*64]``, ``busy[CHANNELS]``, ``cut_pulse``,
        ``cut_channel[3:0]``, ``sat_pulse[CHANNELS]``
 
-An event presented in cycle ``E`` plays at cycle ``E + 8``. In ``E`` the
-channel plans the samples of the DAC cycle and queues the words they need; a
-word holds eight samples, so the one RAM port reads them from ``E + 1`` on,
-well before the select stage in ``E + 5`` takes them from the last six reads.
-``w = (v g + 2^14) >>> 15`` follows in ``E + 6``, and in ``E + 7`` each
-position without a sample repeats the last ``w`` and the DAC register takes
-``O + w`` saturated. Pulses on one channel must start at least four cycles
-apart, or the single port could owe more words than it can read in time. A
-pulse that starts sooner is dropped and reported like a cut.
+An event presented in cycle ``E`` plays at cycle ``E + 8``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``E``
+     - Plan the four samples of the DAC cycle, queue the words they need,
+       hold ``a``
+   * - ``E + 1``
+     - ``g = (S a) >>> 16`` from the held amplitude, first queued read
+   * - ``E + 1`` to ``E + 4``
+     - Plan and gains wait in the delay line while the queue reads
+   * - ``E + 5``
+     - Select the samples from the last six reads
+   * - ``E + 6``
+     - ``w = (v g + 2^14) >>> 15``
+   * - ``E + 7``
+     - Hold, ``O + w`` saturated, DAC register
+
+A word holds eight samples, so the one RAM port reads every queued word from
+``E + 1`` on, well before the select stage needs it. The gain product is
+registered, and the gain of the running pulse joins the delay line from that
+register in ``E + 1`` and the gain of a new pulse in ``E + 2``, so no multiply
+sits behind the plan in the event cycle. In ``E + 7`` each position without a
+sample repeats the last ``w``. Pulses on one channel must start at least four
+cycles apart, or the single port could owe more words than it can read in
+time. A pulse that starts sooner is dropped and reported like a cut.
 
 The DAC register reloads from the current ``flux_offset`` on every lane clock
 edge, so a commit moves the held output when the power manager opens the
