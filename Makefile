@@ -239,6 +239,11 @@ UNITS := rqc_host_port rqc_calib_bank rqc_classical rqc_quantum_issue \
 SYNTH_TOPS ?= $(if $(wildcard rtl/rqc_top.f),rqc_top,$(UNITS))
 rqc_top_KEEP := $(UNITS)
 
+# SYNTH_PARAMS sets parameters of the tops built alone, for example
+# make synth SYNTH_TOPS=rqc_tone_synth SYNTH_PARAMS=TONES=8 for a readout-drive
+# line.
+SYNTH_PARAMS ?=
+
 # The full design is built on one thread, which peaked at 10 GB. Two threads
 # had passed 13 GB before the run was stopped.
 rqc_top_THREADS := 1
@@ -263,7 +268,7 @@ $(BUILD)/syn/%.done: FORCE
 	@rm -rf $(BUILD)/syn/$* $@
 	@mkdir -p $(BUILD)/syn
 	@echo "synth $*"
-	@$(call synth_run,$*,rtl/$*.f,,$(BUILD)/syn/$*,$($*_KEEP),$($*_THREADS)) > $(BUILD)/syn/$*.log 2>&1 \
+	@$(call synth_run,$*,rtl/$*.f,$(SYNTH_PARAMS),$(BUILD)/syn/$*,$($*_KEEP),$($*_THREADS)) > $(BUILD)/syn/$*.log 2>&1 \
 	  || { tail -20 $(BUILD)/syn/$*.log; exit 1; }
 	@touch $@
 
