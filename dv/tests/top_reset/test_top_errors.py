@@ -7,6 +7,7 @@ import host as hostlib
 from reset_bench import EPOCH, FETCH_THEN_LATE, Top, review, setup_for, with_program
 
 WATCHDOG_US = 300
+RECORD_DROPS = 0x138
 
 
 async def run_checked(top, setup, irq_names=()):
@@ -110,9 +111,8 @@ async def dup_qubit_and_replaced(dut):
     host = top.host
     cursor = await top.run()
     base = cursor >> 2
-    # The specification gives no lane for DUP_QUBIT, so only its qubit is checked
-    qubit, _ = await err_info_at(top, base + 40)
-    top.faults.check("ERR_INFO qubit after DUP_QUBIT", qubit, 1)
+    # No lane raises DUP_QUBIT, so ERR_INFO gives lane 0
+    top.faults.check("ERR_INFO after DUP_QUBIT", await err_info_at(top, base + 40), (1, 0))
     top.faults.check("ERR_INFO after REPLACED", await err_info_at(top, base + 130), (4, 1))
     last = await top.finish()
     expected = top.expect(setup, cursor, last)
@@ -286,12 +286,15 @@ async def interrupt_of_other_rows(dut):
 
     # Thirty-three windows for thirty-two credits
     await host.clear_errors()
+    drops_before = await host.read64(hostlib.RESULTS + RECORD_DROPS)
     fill = with_program(setup, "LSET lc0, 33\nnext: QBUNDLE 1, wait 64\n MEAS 0x0001\nLOOP lc0, next\nHALT")
     await host.load_program(fill.program)
     await top.run()
     await top.finish()
     top.faults.check("ERR after 33 windows", sorted(await top.errors()), ["HALT", "RECORD_DROP"])
     top.faults.check("RECORD_COUNT after 33 windows", await top.record_count(), (32, 0))
+    drops = await host.read64(hostlib.RESULTS + RECORD_DROPS)
+    top.faults.check("RECORD_DROPS step over 33 windows", drops - drops_before, 1)
     await top.check_irq("record dropped", "RECORD_DROP")
     top.faults.finish()
 
