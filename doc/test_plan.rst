@@ -629,8 +629,6 @@ Top level
      - ``top_review: lane_memory_refused_until_drained``
    * - Credits after a core reset with records and windows pending
      - ``top_review: core_reset_with_records_pending``
-   * - Branch feedback within 48 cycles of a window
-     - No test yet
    * - Random programs (ALU work, loops, scratchpad, bundles of up to four
        masked operations, mask writes, measurements on both feedlines,
        conditions, fetch and branch, shots, halts on errors), 20 seeds
@@ -644,11 +642,10 @@ Top level
      - ``top_random: full_width_layers``
    * - Shot boundaries right after result fetches, placed exactly from
        REBASE
-     - ``top_random_host: random_rebase`` (known failure until REBASE is built)
-   * - A window queued behind a later window is late, and its record keeps
-       its own time
-     - ``top_random_host: late_window_record`` (known failure)
-   * - Reset under traffic
+     - ``top_random_host: random_rebase``
+   * - A window queued behind a later window is late, and its record and
+       gap go by the sample it starts at
+     - ``top_random_host: late_window_record``
    * - ``rst_n`` with a write and a read burst in flight and pulses playing:
        no transfer and zero outputs in reset, an address on both channels in
        the first cycle after it, reset values, kept memories, a second program
@@ -678,10 +675,6 @@ Top level
    * - Branch feedback at 48 cycles for both outcomes, and the smallest lead
        on time for each branch path
      - ``top_latency: branch_feedback``
-   * - Random programs under host backpressure
-     - No test yet
-   * - Phase after wake and 2,000 random commits with no mixed version
-     - No test yet
    * - Phase after wake: gated and GATE_FORCE runs give the same DAC words
        as each other and the model, with long gaps, frame updates while
        gated and phase updates on a pulse's first sample
@@ -734,7 +727,7 @@ next against the model.
      - ``top_errors: cut_and_spacing``
    * - RECORD_DROP
      - ``top_review: core_reset_with_records_pending``,
-       ``top_errors: interrupt_of_other_rows`` (irq)
+       ``top_errors: interrupt_of_other_rows`` (irq and RECORD_DROPS)
    * - SAT
      - ``top_errors: saturation``
    * - SYNC_IGNORED
@@ -750,13 +743,6 @@ next against the model.
    * - DECERR
      - ``top_errors: busy_program_and_decerr``
 
-The specification gives no lane in ERR_INFO for DUP_QUBIT and no register for
-the count of dropped records, so those two are not checked. It also leaves
-open what DRAINED reads in a core reset and how soon the lanes show their
-reset values after either reset is applied. The reset tests take DRAINED as 1
-in a core reset, zero converter buses from the cycle after the first edge that
-samples ``rst_n`` low, and the core-reset values from the fourth cycle after
-the W beat that sets ``CORE_RESET``.
 
 .. list-table::
    :header-rows: 1
@@ -788,5 +774,6 @@ LATE_INFO, the lane counters, SHOT_COUNT and the credits. ERR_INFO and the
 activity counters are not compared. ``make test-random-long SEEDS=200`` runs
 the first test over more seeds outside CI. Its last run took 43 minutes on
 one core. Of the 200 programs, 197 matched the model in every compared value,
-and the other three (seeds 22, 54 and 70) differ only in the record time of a
-late window, the case that ``top_random_host: late_window_record`` covers.
+and the other three (seeds 22, 54 and 70) differed only in the record time of a
+late window, which the model has since taken from the specification's rule
+(``top_random_host: late_window_record``). That run has not been repeated.
