@@ -3,3 +3,4 @@ readout_TOP := rqc_readout_tb
 readout_FILES := rtl/common.f rtl/rqc_readout.f dv/checkers/rqc_readout_chk.sv dv/tests/readout/tb.f
 readout_MODULE := test_readout
 readout_DUT := rqc_readout
+readout_TIMEOUT := 1800
