@@ -830,6 +830,9 @@ cycle after the cycle in which ``sync_in`` first went high, every phase
 accumulator reads zero in that cycle, SYNC_ARM clears and ERR.SYNC_DONE is
 set. Otherwise the edge is ignored, SYNC_ARM stays set and ERR.SYNC_IGNORED is
 set.
+STATUS.DRAINED, and so the block's drained state for SYNC, is low from the
+cycle in which a RUN takes effect, so an edge judged in that cycle or the next
+is ignored.
 
 Tone synthesis
 --------------

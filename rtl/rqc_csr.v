@@ -75,8 +75,6 @@ module rqc_csr (
   reg  [                 5:0] record_cfg_reg;
   reg  [                 3:0] err_qubit_reg;
   reg  [                 4:0] err_lane_reg;
-  reg                         drained_reg;
-  reg                         core_running_reg;
   reg                         irq_reg;
 
   // Write decode
@@ -112,6 +110,12 @@ module rqc_csr (
   // registered core reset has reached the pipeline.
   wire [1:0] core_state_view = core_reset_reg ? `RQC_CORE_STOPPED : core_state;
   wire running = (core_state_view == `RQC_CORE_RUNNING);
+
+  // The registered drained flag lags the core state by a cycle, so a RUN
+  // clears it at once, and a SYNC in the cycle after the RUN is refused
+  reg core_running_reg;
+  reg drained_reg;
+  wire drained_now = drained_reg && !run_pulse_reg && !core_running_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -236,7 +240,7 @@ module rqc_csr (
       `RQC_CSR_START_PC:     rd_data[`RQC_START_PC_PC] = start_pc_reg;
       `RQC_CSR_STATUS: begin
         rd_data[`RQC_STAT_CORE]        = core_state_view;
-        rd_data[`RQC_STAT_DRAINED]     = drained_reg;
+        rd_data[`RQC_STAT_DRAINED]     = drained_now;
         rd_data[`RQC_STAT_COMMIT_PEND] = commit_pending_reg;
         rd_data[`RQC_STAT_SYNC_ARMED]  = sync_arm_reg;
         rd_data[`RQC_STAT_COPY_BUSY]   = copy_busy;
@@ -277,7 +281,7 @@ module rqc_csr (
   assign epoch          = epoch_reg;
   assign gate_force     = gate_force_reg;
   assign record_reserve = record_cfg_reg;
-  assign drained        = drained_reg;
+  assign drained        = drained_now;
   assign late_clear     = late_clear_reg;
   assign irq            = irq_reg && rst_n;
 

@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBurstType
 
 from hp_env import HostPortEnv
@@ -507,6 +507,41 @@ async def control_and_status_registers(dut):
     writes = len(env.targets["tl"].accesses)
     await write64(env, CSR + LANE_CNT, 1)
     assert len(env.targets["tl"].accesses) == writes, "a LANE_CNT write was forwarded"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def drained_falls_with_run(dut):
+    """drained is low in the cycle a RUN takes effect and in every cycle after it while the core runs."""
+    env = HostPortEnv(dut)
+    seen = []
+
+    async def monitor():
+        # The bench plays the core: RUNNING from the cycle after run_pulse
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            run = int(dut.run_pulse.value)
+            seen.append((run, int(dut.drained.value), int(dut.core_state.value)))
+            if run:
+                await FallingEdge(dut.clk)
+                dut.core_state.value = RUNNING
+
+    for name, value in (("core_state", STOPPED), ("issue_idle", 1), ("timeline_empty", 1), ("lane_busy", 0),
+                        ("results_busy", 0)):
+        getattr(dut, name).value = value
+    cocotb.start_soon(monitor())
+    await env.reset()
+    await env.cycles(4)
+    assert int(dut.drained.value) == 1, "not drained before the RUN"
+    await write64(env, CSR + CTRL, RUN)
+    await env.cycles(6)
+    starts = [index for index, (run, _, _) in enumerate(seen) if run]
+    assert len(starts) == 1, f"{len(starts)} run pulses"
+    after = seen[starts[0]:]
+    faults = [f"cycle {offset} from the RUN: drained high" for offset, (_, drained, _) in enumerate(after) if drained]
+    assert len(after) >= 4 and not faults, "\n".join(faults) or "too few cycles after the RUN"
+    assert not await read64(env, CSR + STATUS) & STATUS_DRAINED, "STATUS.DRAINED high while running"
+    dut.core_state.value = STOPPED
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
