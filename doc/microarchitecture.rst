@@ -262,7 +262,10 @@ forward it into EX. Forwarded, it ran through the ALU into the address check
 and the halt decision, which was the worst path of the unit. The price is the
 second interlock cycle after a load. Branch feedback keeps its cycles: FMR
 takes the result register in EX, and a branch right after it gets the value
-forwarded from MEM.
+forwarded from MEM. A halt also stays off the ID-to-EX enables. It does not
+flush the front in its own cycle, the next instruction enters EX and is
+dropped there, because nothing commits once the core has left RUNNING, and
+the front is cleared in the cycles that follow.
 
 Quantum instructions leave EX into the ``m_qi_*`` output register, and EX
 holds while that register is full and not taken. FMR holds in EX until the

@@ -286,7 +286,10 @@ module rqc_classical #(
   // EX stall and commit
   wire qi_blocked = m_qi_valid_reg && !m_qi_ready;
   wire ex_hold = ex_valid_reg && ((ex_quantum_reg && qi_blocked) || (ex_fmr_reg && !fmr_ready));
-  wire ex_commit = ex_valid_reg && !ex_hold && !stop_now;
+  // A halt does not kill the front in its own cycle, because the address check
+  // behind it is the latest signal in EX. The next instruction enters EX and
+  // is dropped there, since nothing commits once the core has left RUNNING.
+  wire ex_commit = ex_valid_reg && !ex_hold && !stop_now && running;
   wire ex_error = ex_illegal_reg || spad_bad;
   wire ex_halt = ex_commit && (ex_halt_reg || ex_error);
   wire ex_taken = (ex_branch_reg && branch_true) || ex_jal_reg || ex_jalr_reg ||
@@ -340,7 +343,7 @@ module rqc_classical #(
   wire use_of_mem = (dec_uses_rs1 && dec_rs1 == mem_rd_reg) || (dec_uses_rs2 && dec_rs2 == mem_rd_reg);
   wire load_use = id_valid_reg && ((load_in_ex && use_of_ex) || (load_in_mem && use_of_mem));
   wire id_hold = ex_hold || load_use;
-  wire kill_front = ex_redirect || ex_halt || stop_now;
+  wire kill_front = ex_redirect || stop_now || !running;
   wire fetch_go = running && !id_hold;
   wire id_advance = id_valid_reg && !id_hold && !kill_front;
 
@@ -395,7 +398,7 @@ module rqc_classical #(
   always @(posedge clk) begin
     if (rst) begin
       ex_valid_reg <= 1'b0;
-    end else if (stop_now) begin
+    end else if (stop_now || !running) begin
       ex_valid_reg <= 1'b0;
     end else if (!ex_hold) begin
       ex_valid_reg <= id_advance && !load_use;
