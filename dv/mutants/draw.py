@@ -94,7 +94,8 @@ def operator_for(text):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, default=15, help="rows to draw from control lines")
+    parser.add_argument("--datapath", type=int, default=15, help="rows to draw from datapath lines")
     parser.add_argument("--seed-text", default="roanoke-qcp-mutants")
     args = parser.parse_args()
 
@@ -103,6 +104,7 @@ def main():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], row["old"]) for row in rows}
+    seen = set()
 
     pools = {"control": [], "datapath": []}
     for unit, (modules, test) in UNITS.items():
@@ -126,17 +128,22 @@ def main():
                 else:
                     continue
                 nth = sum(1 for other in lines[:number - 1] if other.split("//")[0] == code) + 1
+                if (module, number) in seen:
+                    continue
+                seen.add((module, number))
                 pools[kind].append((unit, f"rtl/{module}.v", number, nth, code, name, new, test))
 
     drawn = []
-    for kind in ("control", "datapath"):
+    for kind, count in (("control", args.control), ("datapath", args.datapath)):
+        if count == 0:
+            continue
         listing = "\n".join(f"{index}" for index in range(len(pools[kind]))) + "\n"
         source = subprocess.run(["bash", "-c", f"yes {args.seed_text} | head -c 65536"],
                                 capture_output=True, check=True).stdout
         seed_path = ROOT / "build" / "mutants" / "seed.bin"
         seed_path.parent.mkdir(parents=True, exist_ok=True)
         seed_path.write_bytes(source)
-        picks = subprocess.run(["shuf", f"--random-source={seed_path}", "-n", str(args.count // 2)],
+        picks = subprocess.run(["shuf", f"--random-source={seed_path}", "-n", str(count)],
                                input=listing, capture_output=True, text=True, check=True).stdout.split()
         drawn += [(kind, pools[kind][int(index)]) for index in picks]
 
