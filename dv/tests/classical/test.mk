@@ -1,5 +1,5 @@
 TESTS += classical
 classical_TOP := rqc_classical
-classical_FILES := rtl/rqc_classical.f dv/checkers/rqc_classical_chk.sv
+classical_FILES := rtl/rqc_classical.f dv/checkers/rqc_classical_chk.sv dv/checkers/rqc_classical_cover.sv
 classical_MODULE := test_classical
 classical_TIMEOUT := 1200

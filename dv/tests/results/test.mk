@@ -1,5 +1,5 @@
 RESULTS_CHECKERS := dv/checkers/rqc_results_chk.sv dv/checkers/rqc_shot_stats_chk.sv \
-	dv/checkers/rqc_histogram_chk.sv
+	dv/checkers/rqc_histogram_chk.sv dv/checkers/rqc_results_cover.sv
 
 TESTS += results
 results_TOP := rqc_results

@@ -1,13 +1,13 @@
 TESTS += timeline
 timeline_TOP := rqc_timeline
-timeline_FILES := rtl/rqc_timeline.f dv/checkers/rqc_timeline_chk.f dv/checkers/rqc_queue_formal_twin.sv \
-	dv/checkers/rqc_queue_gate_twin.sv dv/checkers/rqc_arm_gate_twin.sv dv/checkers/rqc_counter_gate_twin.sv \
-	dv/checkers/rqc_gated_clock_chk.sv
+timeline_FILES := rtl/rqc_timeline.f dv/checkers/rqc_timeline_chk.f dv/checkers/rqc_timeline_cover.sv \
+	dv/checkers/rqc_queue_formal_twin.sv dv/checkers/rqc_queue_gate_twin.sv dv/checkers/rqc_arm_gate_twin.sv \
+	dv/checkers/rqc_counter_gate_twin.sv dv/checkers/rqc_gated_clock_chk.sv
 timeline_MODULE := test_timeline
 timeline_TIMEOUT := 1500
 
 TESTS += timeline_info
 timeline_info_TOP := rqc_timeline
-timeline_info_FILES := rtl/rqc_timeline.f dv/checkers/rqc_timeline_chk.f
+timeline_info_FILES := rtl/rqc_timeline.f dv/checkers/rqc_timeline_chk.f dv/checkers/rqc_timeline_cover.sv
 timeline_info_MODULE := test_timeline_info
 timeline_info_TIMEOUT := 900

@@ -1,0 +1,99 @@
+// Cover points of quantum issue
+`include "rqc_defs.vh"
+module rqc_issue_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        core_rst_n,
+    input logic        s_qi_valid,
+    input logic [ 2:0] s_qi_kind,
+    input logic        s_qi_ready,
+    input logic [23:0] m_q_ready,
+    input logic        copy_busy,
+    input logic [ 5:0] credits_free,
+    input logic [ 5:0] record_reserve,
+    input logic        issue_at_shot,
+    input logic [15:0] err_set,
+    input logic        step_valid,
+    input logic [23:0] step_lanes,
+    input logic        fifo_head_valid,
+    input logic        own,
+    input logic        expand_load,
+    input logic        expand_step,
+    input logic        step_emits,
+    input logic        step_last
+);
+
+  wire live = rst_n && core_rst_n;
+
+  // Operations since the last bundle header, and own-qubit steps of the
+  // operation in expansion
+  logic [2:0] ops_in_bundle;
+  logic       own_step_seen;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      ops_in_bundle <= '0;
+      own_step_seen <= 1'b0;
+    end else begin
+      if (s_qi_valid && s_qi_ready) begin
+        if (s_qi_kind == `RQC_IF_KIND_OP) begin
+          ops_in_bundle <= ops_in_bundle == 3'd7 ? ops_in_bundle : ops_in_bundle + 3'd1;
+        end else begin
+          ops_in_bundle <= '0;
+        end
+      end
+      if (expand_load) begin
+        own_step_seen <= 1'b0;
+      end else if (own && expand_step && step_emits) begin
+        own_step_seen <= 1'b1;
+      end
+    end
+  end
+
+  cp_issue_four_ops :
+  cover property (@(posedge clk) live && s_qi_valid && s_qi_ready && s_qi_kind == `RQC_IF_KIND_OP &&
+      ops_in_bundle == 3'd3);
+
+  cp_issue_dup_qubit :
+  cover property (@(posedge clk) live && err_set[`RQC_ERR_DUP_QUBIT]);
+
+  cp_issue_own_split :
+  cover property (@(posedge clk) live && own && expand_step && step_emits && step_last &&
+      own_step_seen);
+
+  cp_issue_queue_full :
+  cover property (@(posedge clk) live && step_valid && !copy_busy && (step_lanes & ~m_q_ready) != '0);
+
+  cp_issue_reserve_stall :
+  cover property (@(posedge clk) live && issue_at_shot && credits_free < record_reserve);
+
+  cp_issue_record_drop :
+  cover property (@(posedge clk) live && err_set[`RQC_ERR_RECORD_DROP]);
+
+  cp_issue_copy_hold :
+  cover property (@(posedge clk) live && copy_busy && fifo_head_valid);
+
+endmodule
+
+bind rqc_quantum_issue rqc_issue_cover u_issue_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .core_rst_n     (core_rst_n),
+    .s_qi_valid     (s_qi_valid),
+    .s_qi_kind      (s_qi_kind),
+    .s_qi_ready     (s_qi_ready),
+    .m_q_ready      (m_q_ready),
+    .copy_busy      (copy_busy),
+    .credits_free   (credits_free),
+    .record_reserve (record_reserve),
+    .issue_at_shot  (issue_at_shot),
+    .err_set        (err_set),
+    .step_valid     (u_expand.s3_valid_reg),
+    .step_lanes     (u_expand.s3_lanes_reg),
+    .fifo_head_valid(u_fifo.head_valid_reg),
+    .own            (u_expand.own),
+    .expand_load    (u_expand.s2_load),
+    .expand_step    (u_expand.s2_step),
+    .step_emits     (u_expand.step_emits),
+    .step_last      (u_expand.step_last)
+);

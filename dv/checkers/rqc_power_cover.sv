@@ -1,0 +1,59 @@
+// Cover points of the power manager
+module rqc_power_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        core_rst_n,
+    input logic        test_mode,
+    input logic        gate_force,
+    input logic [23:0] lane_wake,
+    input logic [23:0] lane_busy,
+    input logic [23:0] lane_start,
+    input logic        lmem_req,
+    input logic [ 6:0] lmem_sel,
+    input logic [23:0] lane_en
+);
+
+  // Lane of a lane memory select
+  function automatic int sel_lane(logic [6:0] sel);
+    if (sel < 32) return sel[4:3];
+    if (sel < 64) return 4 + sel[4];
+    if (sel < 80) return 6 + sel[3:0];
+    if (sel < 96) return 22 + sel[3];
+    return -1;
+  endfunction
+
+  logic [23:0] wake_before;
+
+  always_ff @(posedge clk) wake_before <= lane_wake;
+
+  cp_power_event_inside_wake :
+  cover property (@(posedge clk) rst_n && core_rst_n && |(lane_start & ~wake_before));
+
+  cp_power_reset_open :
+  cover property (@(posedge clk) (!rst_n || !core_rst_n) && &lane_en);
+
+  // The lane is open for the access alone, with no event or busy flag
+  cp_power_host_open :
+  cover property (@(posedge clk) rst_n && core_rst_n && !gate_force && lmem_req &&
+      sel_lane(lmem_sel) >= 0 && lane_en[sel_lane(lmem_sel)] &&
+      !lane_wake[sel_lane(lmem_sel)] && !lane_busy[sel_lane(lmem_sel)]);
+
+  // test_mode opens the clock gates through their test enable, not lane_en
+  cp_power_force_open :
+  cover property (@(posedge clk) rst_n && core_rst_n && (gate_force && &lane_en || test_mode));
+
+endmodule
+
+bind rqc_power rqc_power_cover u_power_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .core_rst_n(core_rst_n),
+    .test_mode (test_mode),
+    .gate_force(gate_force),
+    .lane_wake (lane_wake),
+    .lane_busy (lane_busy),
+    .lane_start(lane_start),
+    .lmem_req  (lmem_req),
+    .lmem_sel  (lmem_sel),
+    .lane_en   (lane_en)
+);
