@@ -42,76 +42,44 @@ coverage-report`` gives the report again from the last runs.
 Cover points
 ~~~~~~~~~~~~
 
-A cover point is a labelled ``cover property`` in the unit's bound checker,
-with the label given in the tables below. The report counts each label over
-the merged runs, and ``make coverage`` fails while a cover point of this plan
-is never hit or not found. ``COVERAGE_POINTS=0`` turns that check into a
-report only, and ``COVERAGE_MIN=0`` does the same for the line and branch
-figure.
+A cover point is a labelled ``cover property`` with the label given in the
+tables below. Each unit keeps its cover points in a checker of their own,
+``dv/checkers/rqc_UNIT_cover.sv``, apart from the assertion checkers. It is
+bound to the unit, or to the submodule that shows the case, and every test
+of the unit compiles it in. ``cp_calib_commit_during_copy`` sits with the
+host port, because the COMMIT write is only seen in its registers. The
+report counts each label over the merged runs, and ``make coverage`` fails
+while a cover point of this plan is never hit or not found.
+``COVERAGE_POINTS=0`` turns that check into a report only, and
+``COVERAGE_MIN=0`` does the same for the line and branch figure.
 
 Current figures
 ~~~~~~~~~~~~~~~
 
 These figures come from the last ``make coverage`` run before this page was
-changed, over the 20 tests of the Makefile (139 test cases, every one
-passing under Verilator) with the three exclusions of the list applied. A
-file that two unit lists name (the sine and cosine block, the lane counters)
-counts in both units. On an 8-core machine the target took 6 minutes 48
-seconds, most of it in the C++ compile of the top-level build.
+changed, over the 20 tests of the Makefile (140 test cases, every one
+passing under Verilator) with the three exclusions of the list applied. With
+four jobs on a shared 8-core machine the target took 11 minutes 52 seconds.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines
-     - Branches
-   * - Host port
-     - 467 of 467
-     - 239 of 239
-   * - Calibration bank
-     - 98 of 98
-     - 59 of 59
-   * - Classical pipeline
-     - 324 of 324
-     - 148 of 148
-   * - Quantum issue
-     - 217 of 217
-     - 130 of 130
-   * - Timeline
-     - 438 of 438
-     - 139 of 139
-   * - Tone synthesis
-     - 380 of 380
-     - 110 of 110
-   * - Flux
-     - 224 of 224
-     - 66 of 66
-   * - Readout
-     - 369 of 369
-     - 133 of 134
-   * - Results
-     - 404 of 404
-     - 227 of 227
-   * - Power manager
-     - 47 of 47
-     - 19 of 19
-   * - Wrappers
-     - 21 of 21
-     - 16 of 16
-   * - Top level (error-info select)
-     - 15 of 21
-     - 5 of 9
-   * - Total
-     - 2,952 of 2,958 (99.8%)
-     - 1,269 of 1,274 (99.6%)
+   * - Points
+     - Hit
+   * - Lines (statement blocks)
+     - 400 of 400 (100.0%)
+   * - Branches
+     - 1,278 of 1,283 (99.6%)
+   * - Cover points of this plan
+     - 68 of 68
 
-Counted per instance, the same runs hit 98.3% of the line points and 80.8%
-of the branch points. The misses are ERR_INFO sources other than the timeline
-at the top level (DUP_QUBIT from issue, CUT from a tone line or a flux
-channel), which no top-level test raises, and the ``else`` arm of the muted
-window report in ``rqc_feedline.v`` (a muted window due in the cycle in which
-another window of its tone reports). None of the cover points above is written in a checker yet, so
-the target still fails on them.
+The five branches missed are ERR_INFO sources other than the timeline at the
+top level (``rqc_err_info_select.v``: DUP_QUBIT from issue, CUT from a tone
+line or a flux channel), which no top-level test raises, and the ``else``
+arm of the muted window report in ``rqc_feedline.v`` (a muted window due in
+the cycle in which another window of its tone reports). The rarest cover
+points are hit once (the four calibration bank points, each by one directed
+case), so a change to those tests can lose them.
 
 Host port
 ---------
