@@ -41,9 +41,9 @@ module rqc_host_port_cover (
     return burst == BURST_WRAP && (addr & (span - 20'd1)) != 20'd0;
   endfunction
 
-  wire aw_go = s_axi_awvalid && s_axi_awready;
-  wire ar_go = s_axi_arvalid && s_axi_arready;
-  wire r_go = s_axi_rvalid && s_axi_rready;
+  wire        aw_go = s_axi_awvalid && s_axi_awready;
+  wire        ar_go = s_axi_arvalid && s_axi_arready;
+  wire        r_go = s_axi_rvalid && s_axi_rready;
 
   // Read burst history and the cycle after rst_n
   logic       r_inside;

@@ -23,7 +23,7 @@ module rqc_issue_cover (
     input logic        step_last
 );
 
-  wire live = rst_n && core_rst_n;
+  wire        live = rst_n && core_rst_n;
 
   // Operations since the last bundle header, and own-qubit steps of the
   // operation in expansion

@@ -33,10 +33,17 @@ module rqc_power_cover (
   cover property (@(posedge clk) (!rst_n || !core_rst_n) && &lane_en);
 
   // The lane is open for the access alone, with no event or busy flag
+  int   access_lane;
+  logic host_only;
+
+  always_comb begin
+    access_lane = sel_lane(lmem_sel);
+    host_only = access_lane >= 0 && lane_en[access_lane] && !lane_wake[access_lane] &&
+        !lane_busy[access_lane];
+  end
+
   cp_power_host_open :
-  cover property (@(posedge clk) rst_n && core_rst_n && !gate_force && lmem_req &&
-      sel_lane(lmem_sel) >= 0 && lane_en[sel_lane(lmem_sel)] &&
-      !lane_wake[sel_lane(lmem_sel)] && !lane_busy[sel_lane(lmem_sel)]);
+  cover property (@(posedge clk) rst_n && core_rst_n && !gate_force && lmem_req && host_only);
 
   // test_mode opens the clock gates through their test enable, not lane_en
   cp_power_force_open :

@@ -28,9 +28,9 @@ module rqc_results_cover #(
 
   localparam logic [19:0] RECORD_HI = `RQC_BASE_RESULTS + 20'(`RQC_RES_RECORD_HI);
 
-  wire live = rst_n && core_rst_n;
-  wire shot_closes = closed_next != shot_count;
-  wire bin_counted = hist_valid && hist_ready && !hist_token;
+  wire              live = rst_n && core_rst_n;
+  wire              shot_closes = closed_next != shot_count;
+  wire              bin_counted = hist_valid && hist_ready && !hist_token;
 
   // The histogram update of the cycle before
   logic             bin_counted_before;

@@ -66,16 +66,16 @@ module rqc_timeline_arm_cover #(
     parameter int TONES      = 4,
     parameter int QUBIT_BASE = 0
 ) (
-    input logic               clk,
-    input logic               core_rst_n,
-    input logic [      255:0] result_reg,
-    input logic [        7:0] leave,
-    input logic [        7:0] unresolved,
-    input logic [        7:0] is_window,
-    input logic [        7:0] is_marker,
-    input logic [        7:0] is_muted,
-    input logic [       14:0] slot_cond_reg [8],
-    input logic [TONES-1:0]   slot_tones_reg[8]
+    input logic             clk,
+    input logic             core_rst_n,
+    input logic [    255:0] result_reg,
+    input logic [      7:0] leave,
+    input logic [      7:0] unresolved,
+    input logic [      7:0] is_window,
+    input logic [      7:0] is_marker,
+    input logic [      7:0] is_muted,
+    input logic [     14:0] slot_cond_reg [8],
+    input logic [TONES-1:0] slot_tones_reg[8]
 );
 
   localparam int COND_EN = 14;

@@ -15,12 +15,12 @@ module rqc_tone_synth_cover #(
     input logic                sat_pulse
 );
 
-  wire live = rst_n && core_rst_n;
+  wire              live = rst_n && core_rst_n;
 
   // Lane clock edges, counted on the lane clock and compared on the free one
-  logic [7:0] lane_edges;
-  logic [7:0] lane_edges_seen;
-  logic       lane_ran_before;
+  logic [      7:0] lane_edges;
+  logic [      7:0] lane_edges_seen;
+  logic             lane_ran_before;
   logic [TONES-1:0] pulse_before;
 
   always_ff @(posedge lane_clk) begin
