@@ -49,8 +49,10 @@ def power_setup(program):
 def read_flop_table():
     """{domain: (lane or None, datapath flops, all flops)} from the generated table.
 
-    Domain "free" is the free-running clock. A missing or unreadable table
-    raises, so a test that needs it fails.
+    Domain "free" is the free-running clock, a domain with a lane is that
+    lane's gate, and any other domain is a clock gate inside a unit, named by
+    its wrapper instance. A missing or unreadable table raises, so a test that
+    needs it fails.
     """
     if not FLOP_TABLE.is_file():
         raise AssertionError(f"no flop table {FLOP_TABLE.name}; run make flop-domains")
@@ -160,3 +162,30 @@ class PowerBlock(Block):
         await self.ctrl(hostlib.CTRL_RUN)
         await self.host.wait_status(lambda status: status & 3 != hostlib.STOPPED, "the core to leave STOPPED")
         return await self.host.csr(hostlib.CURSOR_START)
+
+
+def instance(dut, path):
+    """The handle of a hierarchical instance path such as u_timeline.g_lane[3].u_gate."""
+    handle = dut
+    for part in path.split("."):
+        name, _, index = part.partition("[")
+        handle = getattr(handle, name)
+        if index:
+            handle = handle[int(index.rstrip("]"))]
+    return handle
+
+
+async def count_gate_cycles(dut, paths, cycles):
+    """Cycles of the next ``cycles`` in which each clock gate of ``paths`` lets an edge through.
+
+    The gate's latch takes its enables while the clock is low, so they are
+    sampled at every falling edge for the rising edge that follows.
+    """
+    gates = [(path, instance(dut, path)) for path in paths]
+    counts = dict.fromkeys(paths, 0)
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        for path, gate in gates:
+            if int(gate.en.value) or int(gate.test_en.value):
+                counts[path] += 1
+    return counts

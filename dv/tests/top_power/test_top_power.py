@@ -6,7 +6,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from power_bench import LANES, XY_LANES, PowerBlock, activity, power_setup, read_flop_table
+from power_bench import LANES, XY_LANES, PowerBlock, activity, count_gate_cycles, power_setup, read_flop_table
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 WATCHDOG_US = 600
@@ -91,11 +91,14 @@ async def idle_activity(dut):
     await block.finish()
     await ClockCycles(dut.clk, SETTLE_CYCLES)
 
+    unit_gates = [name for name, (lane, _, _) in domains.items() if lane is None and name != "free"]
     first_cycle = block.bench.cycle
     enabled_before, _ = await activity(block.host)
+    gate_counter = cocotb.start_soon(count_gate_cycles(dut, unit_gates, IDLE_CYCLES))
     await ClockCycles(dut.clk, IDLE_CYCLES)
     last_cycle = block.bench.cycle
     enabled_after, _ = await activity(block.host)
+    gate_cycles = await gate_counter
     span = last_cycle - first_cycle
     enabled = [after - before for before, after in zip(enabled_before, enabled_after)]
     for lane in range(LANES):
@@ -105,7 +108,13 @@ async def idle_activity(dut):
     clocked = {"datapath": 0, "all": 0}
     total = {"datapath": 0, "all": 0}
     for name, (lane, datapath, every) in sorted(domains.items()):
-        cycles = span if lane is None else min(enabled[lane], span)
+        if name == "free":
+            cycles = span
+        elif lane is None:
+            # counted over IDLE_CYCLES, scaled to the span of the counter reads
+            cycles = gate_cycles[name] * span / IDLE_CYCLES
+        else:
+            cycles = min(enabled[lane], span)
         for kind, flops in (("datapath", datapath), ("all", every)):
             clocked[kind] += flops * cycles
             total[kind] += flops
@@ -113,7 +122,8 @@ async def idle_activity(dut):
     dut._log.info(
         f"idle stretch of {span} cycles: enabled cycles per lane {enabled}; "
         f"datapath flops clocked per cycle {100 * share['datapath']:.2f}% of {total['datapath']}, "
-        f"all flops {100 * share['all']:.2f}% of {total['all']}"
+        f"all flops {100 * share['all']:.2f}% of {total['all']}; "
+        f"unit clock gates open in {sum(gate_cycles.values())} gate-cycles of {len(unit_gates)} gates"
     )
     if share["datapath"] > IDLE_SHARE_LIMIT:
         block.faults.add(f"idle datapath activity {100 * share['datapath']:.2f}% is above the 3% target")
