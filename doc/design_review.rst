@@ -217,8 +217,11 @@ unit testbench as one-off cases, which are not in the suite.
        because the arm stage is sized for one sample while all entries of a
        cycle leave together.
      - Medium
-     - Open. Size the arm stage for the events of three consecutive cycles,
-       or state the limit in the specification as a programming rule.
+     - The limit is now a programming rule in the specification (Timeline):
+       events due in the two cycles after a full group are late, so a
+       program places them at least three cycles later. The reference model
+       keeps eight slots per lane and predicts the late event. A larger arm
+       stage is not built.
      - Shown: ``LANE_CNT[0]`` counts one late event. Not in the suite
    * - SYNC is armed and the host writes RUN, which takes effect in cycle
        ``P`` and sets the cursor from that cycle's timebase. If ``sync_in``
@@ -228,10 +231,9 @@ unit testbench as one-off cases, which are not in the suite.
        event of the run is then late (EPOCH above the old timebase) or
        waits for the difference (EPOCH below it).
      - Medium
-     - Open. Judge SYNC against the core state of the same cycle and a RUN
-       in that cycle or the one before, not only the registered
-       ``drained``.
-     - Not written
+     - Fixed. ``drained`` and STATUS.DRAINED fall in the cycle a RUN takes
+       effect, so a SYNC judged in the next cycle is refused.
+     - ``host_port``: drained_falls_with_run
    * - A program ends with QSHOT and HALT while issue waits at that boundary
        for record credits. The host starts the next program, and RUN sets
        REBASE to CURSOR_START with count 0. When the credits return, issue
