@@ -70,7 +70,6 @@ help:
 	@echo "make synth                synthesize and time the full-size design"
 	@echo "make pnr [UNIT=name]      lay out every unit, or one, and prove it equal"
 	@echo "make gate-sim             run the reset check and the Bell-state test on the synthesized netlist"
-	@echo "make gate-sim-small       the same on rqc_top synthesized with GATE_SMALL_PARAMS"
 	@echo "tests: $(TESTS)"
 
 # Python environment
@@ -307,41 +306,21 @@ $(BUILD)/pnr/%.done: FORCE
 # Gate-level check
 # make gate-sim runs the reset check and the Bell-state test on the netlist of
 # make synth, in four states from unknown values. The bench flags any output
-# that is unknown in a cycle after reset. The full netlist took 19.5 GB in the
-# simulator, so make gate-sim-small runs the same tests on rqc_top synthesized
-# with the size parameters in GATE_SMALL_PARAMS, in build/syn-small.
+# that is unknown in a cycle after reset.
 GATE_NETLIST = $(BUILD)/syn/rqc_top/netlist.v
-GATE_SMALL_DIR = $(BUILD)/syn-small
-GATE_SMALL_NETLIST = $(GATE_SMALL_DIR)/rqc_top/netlist.v
-GATE_SMALL_PARAMS ?=
 GATE_TESTCASE ?= outputs_known_after_reset|bell_state
+gate_top_TOP := rqc_top
+gate_top_MODULE := test_gate_netlist
+gate_top_FILES = $(GATE_SIM_OPTIONS) $(GATE_NETLIST) $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS)
+gate_top_START := x
+gate_top_TIMEOUT := 14400
+$(eval $(call test_rules,gate_top))
 
-# $(call gate_test,test,netlist,timeout)
-define gate_test
-$(1)_TOP := rqc_top
-$(1)_MODULE := test_gate_netlist
-$(1)_FILES = $$(GATE_SIM_OPTIONS) $(2) $$(ASAP7_CELL_MODELS) $$(GATE_MACRO_MODELS)
-$(1)_START := x
-$(1)_TIMEOUT := $(3)
-$$(eval $$(call test_rules,$(1)))
-endef
-$(eval $(call gate_test,gate_top,$(GATE_NETLIST),14400))
-$(eval $(call gate_test,gate_small,$(GATE_SMALL_NETLIST),7200))
-
-.PHONY: gate-sim gate-sim-small
+.PHONY: gate-sim
 
 gate-sim:
 	@test -f $(GATE_NETLIST) || { echo "gate-sim: $(GATE_NETLIST) is missing, run make synth first"; exit 1; }
 	@$(MAKE) --no-print-directory test-gate_top TESTCASE='$(GATE_TESTCASE)'
-
-gate-sim-small:
-	@test -n "$(GATE_SMALL_PARAMS)" || { echo "gate-sim-small: GATE_SMALL_PARAMS names no size parameter of rqc_top"; exit 1; }
-	@rm -rf $(GATE_SMALL_DIR)/rqc_top
-	@mkdir -p $(GATE_SMALL_DIR)
-	@echo "synth rqc_top with $(GATE_SMALL_PARAMS)"
-	@$(call synth_run,rqc_top,rtl/rqc_top.f,$(GATE_SMALL_PARAMS),$(GATE_SMALL_DIR)/rqc_top,$(rqc_top_KEEP),$(rqc_top_THREADS)) \
-	  > $(GATE_SMALL_DIR)/rqc_top.log 2>&1 || { tail -20 $(GATE_SMALL_DIR)/rqc_top.log; exit 1; }
-	@$(MAKE) --no-print-directory test-gate_small TESTCASE='$(GATE_TESTCASE)'
 
 tool-versions:
 	@for command in $(TOOL_VERSION_COMMANDS); do \
