@@ -84,7 +84,7 @@ bind rqc_results rqc_results_cover #(
     .rb_we        (rb_we),
     .rb_addr      (rb_addr),
     .shot_count   (shot_count),
-    .closed_next  (closed_next),
+    .closed_next  (closed),
     .snap_busy    (u_shot_stats.snap_busy),
     .hist_valid   (u_histogram.upd_valid),
     .hist_ready   (u_histogram.upd_ready),

@@ -136,7 +136,7 @@ bind rqc_event_queue rqc_timeline_queue_cover u_timeline_queue_cover (
     .s_ready        (s_ready),
     .occupancy      (occupancy_reg),
     .rel_valid      (rel_valid),
-    .head_delta     (head_delta_reg),
+    .head_delta     (head_delta),
     .head_order_late(head_order_late_reg),
     .head_is_marker (head_is_marker)
 );
