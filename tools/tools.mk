@@ -46,6 +46,11 @@ lint_slang = slang -q -Weverything -Werror --error-limit=0 -Irtl \
 	$(addprefix -D,$(4)) $(addprefix --top ,$(1)) $(2) \
 	$(if $(3),-Wno-unused-def $(addprefix -v ,$(3)))
 
+# $(call lint_checkers,top,sources,checkers)
+# A checker port connected to a name that the bound module lacks would become
+# an implicit net and watch nothing, so such a net is an error here.
+lint_checkers = slang -q -Irtl --top $(1) $(2) $(3) -Wunused-implicit-net -Werror=unused-implicit-net
+
 # Elaboration with chip rules
 # $(call elab_run,top,sources,trusted sources)
 ELAB_GATE := rqc_clock_gate
