@@ -86,7 +86,9 @@ LINT_STAMPS := $(patsubst rtl/%.f,$(BUILD)/lint/%.ok,$(RTL_LISTS))
 
 lint:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_STAMPS)
-	@echo "lint clean: $(notdir $(RTL_LISTS))"
+	@echo "lint the bound checkers with rqc_top"
+	@$(call lint_checkers,rqc_top,-f rtl/rqc_top.f,$(sort $(wildcard dv/checkers/*.sv)))
+	@echo "lint clean: $(notdir $(RTL_LISTS)) and the checkers"
 
 $(BUILD)/lint/%.ok: rtl/%.f rtl/lint_waivers.vlt FORCE
 	@mkdir -p $(@D)
