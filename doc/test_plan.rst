@@ -56,10 +56,10 @@ while a cover point of this plan is never hit or not found.
 Current figures
 ~~~~~~~~~~~~~~~
 
-These figures come from the last ``make coverage`` run before this page was
-changed, over the 20 tests of the Makefile (140 test cases, every one
-passing under Verilator) with the three exclusions of the list applied. With
-four jobs on a shared 8-core machine the target took 11 minutes 52 seconds.
+These figures come from a full run of ``bash .ci/run`` on a fresh clone,
+whose ``make coverage`` merged all 28 tests of the Makefile with every test
+case passing under Verilator and the three exclusions of the list applied.
+The whole CI run took 43 minutes on a shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -67,19 +67,22 @@ four jobs on a shared 8-core machine the target took 11 minutes 52 seconds.
    * - Points
      - Hit
    * - Lines (statement blocks)
-     - 400 of 400 (100.0%)
+     - 423 of 423 (100.0%)
    * - Branches
-     - 1,278 of 1,283 (99.6%)
+     - 1,348 of 1,350 (99.9%)
    * - Cover points of this plan
-     - 68 of 68
+     - 66 of 68 in that run, 68 of 68 since
 
-The five branches missed are ERR_INFO sources other than the timeline at the
-top level (``rqc_err_info_select.v``: DUP_QUBIT from issue, CUT from a tone
-line or a flux channel), which no top-level test raises, and the ``else``
-arm of the muted window report in ``rqc_feedline.v`` (a muted window due in
-the cycle in which another window of its tone reports). The rarest cover
-points are hit once (the four calibration bank points, each by one directed
-case), so a change to those tests can lose them.
+The two branches missed are in ``rqc_shot_stats.v`` (lines 252 and 253).
+In that run two cover points of the queue, ``cp_timeline_last_on_time`` and
+``cp_timeline_late_order``, were not hit because their checker was still
+bound to a register that the queue no longer has, and ``cp_results_shot_close``
+was bound the same way to a missing name and counted every cycle. All three
+were bound again to the current signals, and a coverage run of the timeline
+and results tests then hit the first two 30 and 199 times. ``make lint`` now
+refuses such a binding. The rarest cover points are hit once (the four
+calibration bank points, each by one directed case), so a change to those
+tests can lose them.
 
 Host port
 ---------
