@@ -92,7 +92,9 @@ The test command is
 
 which is what CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and
 slang on every file list in `rtl/`, with and without macro mapping, and
-`rtl/lint_waivers.vlt` gives the reason for each waiver. `make test` runs every
+`rtl/lint_waivers.vlt` gives the reason for each waiver. It also reads the
+bound checkers with the top and fails on a checker port tied to a name that
+the bound module lacks. `make test` runs every
 cocotb test declared in `dv/tests/*/test.mk` from a random initial state with
 assertions on, and closes with `N passed, N failed`. `make test-NAME` runs one
 test, and `make test-verilator-NAME` or `make test SIM=verilator` runs the
@@ -116,4 +118,91 @@ Longer runs stay outside CI:
 | `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | see `syn/README.rst` |
 | `make gate-sim` | the top-level Bell-state and reset tests on the `make synth` netlist | see Known issues |
 
-@@MEASURED@@
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Tone SFDR, single tone, 8,192-point FFT | at least 84 dBc | 120.0 dBc on a bin, 122.2 to 123.2 dBc between bins | `make test-tone_synth`, `make test-tone_synth8` |
+| Error against the double-precision tone sum | at most 2 LSB | 0.60 LSB (four tones), 0.62 LSB (eight tones) | `make test-tone_synth`, `make test-tone_synth8` |
+| Assignment error, 2,000 shots of 32-cycle windows | within binomial bounds of erfc | inside the 99.9% bounds on all 16 tones | `make test-readout` |
+| Idle activity, 20 us with empty queues after a program | at most 3% of datapath flops clocked per cycle | 0.73% of 167,507 datapath flop bits; 12.4% of all 344,308 flop bits, the rest of them behind closed gates | `make test-top_power` |
+| Lane cycles per pulse beyond the pulse, random single-qubit layers on all 16 qubits | at most 8 | 7.80 at worst, counted per cycle that starts pulses | `make test-top_power` |
+| Phase after wake, gated against GATE_FORCE | bit-identical | 11,379 cycles of DAC words identical, both equal to the model | `make test-top_power` |
+| Conditional pulse, last window sample to first DAC sample | 20 cycles | 20 cycles, both outcomes, both feedlines (19 is unresolved) | `make test-top_latency` |
+| Branch feedback, same measure | at most 48 cycles | on time at 48 for both outcomes; smallest lead on time 35 cycles (branch not taken), 37 (taken) | `make test-top_latency` |
+| Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
+| Random programs against the model | every compared value equal | 20 programs in CI; 197 of 200 in a long run on the RTL before this release's last merges, the other three differing only in a late window's record time, which the model has since taken from the specification (not rerun) | `make test-top_random`, `make test-random-long SEEDS=200` |
+| Random commits with no mixed version | none mixed | 8 commits in CI; 202 copies, 7,757 records and 18,880 pulses in a 200-commit run on the RTL before this release's last merges; the 2,000-commit run has not been made | `make test-top_commit`, `make test-commit-full` |
+| Line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% of lines (423 of 423), 99.9% of branches (1,348 of 1,350); 66 of 68 cover points in the last full run, the other two hit since their binding was fixed (see the test plan) | `make coverage` |
+| Queue order and no loss, gating safety of the lane and timeline gates, commit atomicity | proved | every proof and cover of `formal/` passed in the last CI run | `make formal` |
+| Mutants killed | all, at most two waived | 29 of 31 rows killed (30 distinct faults, one row repeats another), one waived with its reason, and one marked equivalent, proved by `make mutants-prove` before tone synthesis was restructured and not proved again since | `make mutants` |
+| Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | misses by 13 ps (see Known issues) | `make synth` |
+| Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all ten units routed with positive setup and hold slack and no DRC violation; nine proved equal, tone synthesis without a verdict | `make pnr` |
+
+## Known issues
+
+Each line is a limit, a missed target or a feature not built yet, with its
+reason.
+
+- The full-size synthesis misses the clock by 13 ps in the synthesis tool's
+  estimate of the layout, on a path inside the readout from a tone's sample
+  token to its kernel-sum register (`rqc_acq_sample.v`). This is the best of
+  three full-size runs (158 ps and 51 ps before, on the tone phase sum, which
+  is now fixed in the RTL). With ideal clocks and wires by fan-out, tone
+  synthesis (-361 to -267 ps), the classical pipeline (-361 ps), readout
+  (-283 ps) and quantum issue (-20 ps) miss at full size; the per-unit figures
+  are in `syn/README.rst`. Every unit layout meets the clock at both corners.
+- The routed tone-synthesis netlist has no equivalence verdict: its check
+  was stopped after 2,539 s of its 3,600 s budget, and a second run needs
+  about 16 GB, which the full-size runs left no room for.
+- `make gate-sim` has not completed on the full netlist. In its second run
+  (after `make synth`), started from unknown values, the reset check passed:
+  every AXI handshake was low in reset and every control output and DAC word
+  was known after it. The Bell-state test that follows had not finished after
+  25 minutes with the simulator holding 19.7 GB, and was stopped. The first
+  run had been stopped after 15 minutes. `rqc_top` has no size parameters, so
+  no reduced netlist can stand in.
+- A window queued after a shot marker on its acquisition queue is counted in
+  the marker's closing shot, in the record and in the statistics alike, when
+  it reports before the marker passes or in the same cycle. That happens when
+  a longer window queued before the marker is still running, or when the
+  window is presented in the same cycle as the marker (a measurement at the
+  marker's own time). Reports carry no shot, and the lane inputs do not say
+  which window of a cycle came after the marker.
+- A late window starts when it reaches the lane, so its gap rule counts from
+  its real end: the next window of its tone may be gap-muted although it is on
+  time for its own queued time, and if the late window started more than that
+  window's length plus 16 samples late, its result reports after the next
+  one's, so sequence numbers and records leave window order.
+- An event due in the two cycles after a cycle whose events fill all eight arm
+  slots of its line is late. The specification states this as a programming
+  rule (Timeline); the arm stage is not larger.
+- REBASE counts a shot boundary that issue leaves after a new RUN took effect
+  but that belongs to the previous program (a boundary held for record
+  credits across HALT and RUN).
+- After a core reset that drops a shot only one feedline had closed, a
+  snapshot of the drained block still counts that shot's windows on the
+  leading feedline in the IQ sums.
+- Tone synthesis has no assertion that its envelope banks are selected only
+  for reads in use and host writes (flux and readout have theirs, and all
+  three check their idle multiplier operands). A first attempt, a bank
+  selected only while a pulse plays or starts, fired in the tone-synthesis
+  test; whether those reads are wasted or the property too narrow has not
+  been worked out.
+- Pulses on one tone that start in consecutive cycles, and flux pulses less
+  than four cycles apart, are dropped and reported as CUT. Two envelope banks
+  give two words a cycle, which covers back-to-back pulses of eight samples or
+  more; the rule is in the specification under Tone synthesis and Flux.
+- The commit test matches each pulse to a calibration version by amplitude
+  profile, length and frequency rather than bit-exact phase, because the
+  model cannot place commits made in the middle of a run. The full 2,000
+  commits have not been run (200 have).
+- The random programs compare neither ERR_INFO nor the activity counters,
+  and the model starts every program with cleared mask registers, so tests
+  that run a second program give the model its mask writes.
+- STOP with issue waiting on a full queue is checked against bounds on how
+  many bundles play, because the specification leaves the exact boundary to
+  pipeline timing. An error event in the same cycle as the write that clears
+  its bit is not tested at the top level.
+- CI took 43 minutes on a shared eight-core machine, over its aim of half an
+  hour. It has not been timed on two cores, where it will take longer.
