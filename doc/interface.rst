@@ -356,7 +356,8 @@ bits read zero.
      - RO
      - 0
      - Lane ``n``: [31:0] cycles with the lane clock enabled, [63:32] cycles
-       in which the lane starts at least one pulse or window. Kept through
+       in which the timeline hands the lane at least one pulse or window,
+       also when the lane then drops it (pulse spacing, CUT). Kept through
        core reset.
 
 Writing CTRL with RUN set while the core is STOPPED or HALTED starts it (see
