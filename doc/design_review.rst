@@ -241,7 +241,14 @@ unit testbench as one-off cases, which are not in the suite.
        that takes count 1 for the new program's first QSHOT uses the wrong
        cursor.
      - Low
-     - Open. Count only boundaries handed to issue after the RUN, or let a
-       RUN take effect only once issue is idle, and say which in the
-       specification.
-     - Not written
+     - Fixed. Issue counts the entries it holds at the RUN as the previous
+       program's. They play on the old cursor, an old boundary leaves REBASE
+       alone, and the RUN cursor is loaded once they are gone.
+     - ``quantum_issue``: rebase_across_run
+   * - The same program has an operation, a wait and a second QSHOT behind
+       the held boundary in the issue FIFO. After the RUN they were expanded
+       on the new program's cursor, so the old wait shifted every event of
+       the new program and the old QSHOT took count 1.
+     - Medium
+     - Fixed with the row above.
+     - ``quantum_issue``: rebase_across_run

@@ -1170,6 +1170,18 @@ it stalls while fewer credits are free than RECORD_CFG asks, and while a
 commit is pending it stalls until the block's timeline is drained, the commit
 copy runs and the version steps.
 
+A RUN can take effect while issue still holds quantum entries of the previous
+program, for example a boundary waiting for record credits after that program
+halted, with more entries behind it. Those entries are expanded first, in
+order, on the previous program's cursor, and such a boundary still waits for
+credits and any pending commit and still re-bases that old cursor. It leaves
+REBASE unchanged, so after a RUN REBASE shows only the new program's
+boundaries (count 1 for its first QSHOT). Issue loads the cursor with
+CURSOR_START only when the last old entry and boundary have left, and the new
+program's entries wait in the FIFO until then. Their times are counted from
+CURSOR_START whatever the wait was, so a long wait can make them late. A host
+that wants no such wait starts the next program only after DRAINED is set.
+
 A commit copies the shadow calibration to the active copy: the registers at
 once and the opcode table one entry a cycle, then the version increments.
 While the copy runs (COPY_BUSY), quantum issue does not expand, in every core

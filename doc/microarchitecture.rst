@@ -357,8 +357,15 @@ or ``issue_idle`` is high, or an operation already looked up would play
 under the new version.
 
 ``run_pulse`` must be high only in the cycle a RUN takes effect (core not
-RUNNING, no STOP or CORE_RESET in the same write), because issue loads the
-cursor with ``timebase + 192`` on every pulse.
+RUNNING, no STOP or CORE_RESET in the same write), because issue captures
+``timebase + 192`` in CURSOR_START on every pulse. At the pulse issue counts
+the entries still in the FIFO, plus one that the pipeline has offered since an
+earlier cycle, as the previous program's, and marks a boundary in progress as old. The old
+entries dispatch on the old cursor, an old boundary leaves REBASE alone, and
+the new program's head waits until the count is zero and no boundary is in
+progress. Then CURSOR_START is copied into the cursor, and ``issue_idle`` stays
+low until that copy is done. With nothing left over this takes one cycle after
+the pulse, well before the pipeline's first entry arrives.
 
 A layer of one mask write and a bundle of four single-step operations takes
 six cycles at dispatch and four at expansion, so layers are sustained every

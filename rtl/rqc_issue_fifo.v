@@ -19,7 +19,8 @@ module rqc_issue_fifo #(
     output wire [WIDTH-1:0] m_data,
     input  wire             m_pop,
 
-    output wire empty
+    output wire                         empty,
+    output wire [$clog2(DEPTH + 1)-1:0] level
 );
 
   localparam PTR_W = $clog2(DEPTH);
@@ -80,5 +81,6 @@ module rqc_issue_fifo #(
   assign s_ready = !full_reg;
   assign m_valid = head_valid_reg;
   assign empty   = empty_reg;
+  assign level   = stored_reg + {{(COUNT_W - 1) {1'b0}}, head_valid_reg};
 
 endmodule

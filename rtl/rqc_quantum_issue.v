@@ -4,7 +4,9 @@
 // the timeline cursor and the issued-measurement counts, and look each
 // operation up in the opcode table while the previous one is still being
 // expanded. A shot boundary writes its markers, then waits for record credits
-// and any pending commit before it re-bases the cursor.
+// and any pending commit before it re-bases the cursor. Entries of the previous
+// program still in issue at a RUN play on that program's cursor and leave REBASE
+// alone, and the RUN cursor is loaded once they are gone.
 `include "rqc_defs.vh"
 
 module rqc_quantum_issue (
@@ -52,6 +54,8 @@ module rqc_quantum_issue (
   localparam SW = `RQC_SEQ_W;
   localparam TW = `RQC_TIME_W;
   localparam FIFO_W = 35;
+  localparam LEVEL_W = $clog2(`RQC_ISSUE_FIFO_DEPTH + 1);
+  localparam STALE_W = $clog2(`RQC_ISSUE_FIFO_DEPTH + 2);
   localparam MASK_REGS = 8;
 
   // RUN uses the timebase of its own cycle. The shot re-base compares against
@@ -71,6 +75,7 @@ module rqc_quantum_issue (
   wire [FIFO_W-1:0] head;
   wire head_pop;
   wire fifo_empty;
+  wire [LEVEL_W-1:0] fifo_level;
 
   rqc_issue_fifo #(
       .DEPTH(`RQC_ISSUE_FIFO_DEPTH),
@@ -84,7 +89,8 @@ module rqc_quantum_issue (
       .m_valid(head_valid),
       .m_data (head),
       .m_pop  (head_pop),
-      .empty  (fifo_empty)
+      .empty  (fifo_empty),
+      .level  (fifo_level)
   );
 
   wire [2:0] head_kind = head[34:32];
@@ -100,6 +106,9 @@ module rqc_quantum_issue (
   reg [15:0] rebase_count_reg;
   reg [NQ-1:0] bundle_used_reg;
   reg [1:0] shot_state_reg;
+  reg [STALE_W-1:0] stale_count_reg;
+  reg stale_shot_reg;
+  reg run_hold_reg;
   reg [NQ*SW-1:0] count_reg;
 
   reg s1_valid_reg;
@@ -128,7 +137,8 @@ module rqc_quantum_issue (
 
   wire s1_advance;
   wire s1_free = !s1_valid_reg || s1_advance;
-  wire dispatch_open = head_valid && (shot_state_reg == SHOT_IDLE);
+  wire head_stale = run_pulse || (stale_count_reg != {STALE_W{1'b0}});
+  wire dispatch_open = head_valid && (shot_state_reg == SHOT_IDLE) && (head_stale || !run_hold_reg);
 
   wire op_go = dispatch_open && is_op && !duplicate && !op_empty && s1_free && !copy_busy;
   wire op_drop = dispatch_open && is_op && duplicate;
@@ -174,6 +184,58 @@ module rqc_quantum_issue (
       bundle_used_reg <= {NQ{1'b0}};
     end else if (op_go) begin
       bundle_used_reg <= bundle_used_reg | op_mask;
+    end
+  end
+
+  // ---------------------------------------------------------------- Previous program
+
+  // Entries offered before the RUN cycle are counted down as they leave the
+  // FIFO, including one that the pipeline still holds because the FIFO is full
+  reg offer_wait_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      offer_wait_reg <= 1'b0;
+    end else begin
+      offer_wait_reg <= s_qi_valid && !s_qi_ready;
+    end
+  end
+
+  wire [STALE_W-1:0] stale_at_run = fifo_level + {{(STALE_W - 1) {1'b0}}, offer_wait_reg}
+      - {{(STALE_W - 1) {1'b0}}, head_pop};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stale_count_reg <= {STALE_W{1'b0}};
+    end else if (run_pulse) begin
+      stale_count_reg <= stale_at_run;
+    end else if (head_pop && head_stale) begin
+      stale_count_reg <= stale_count_reg - {{(STALE_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // A boundary held at the RUN, or taken from an old entry, is not counted
+  always @(posedge clk) begin
+    if (rst) begin
+      stale_shot_reg <= 1'b0;
+    end else if (shot_go) begin
+      stale_shot_reg <= head_stale;
+    end else if (run_pulse && (shot_state_reg != SHOT_IDLE)) begin
+      stale_shot_reg <= 1'b1;
+    end
+  end
+
+  // The RUN cursor waits until no old entry or boundary is left
+  wire run_load = run_hold_reg && !run_pulse && (stale_count_reg == {STALE_W{1'b0}}) &&
+      (shot_state_reg == SHOT_IDLE);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      run_hold_reg <= 1'b0;
+    end else if (run_pulse) begin
+      run_hold_reg <= 1'b1;
+    end else if (run_load) begin
+      run_hold_reg <= 1'b0;
     end
   end
 
@@ -225,8 +287,8 @@ module rqc_quantum_issue (
   always @(posedge clk) begin
     if (rst) begin
       cursor_reg <= {TW{1'b0}};
-    end else if (run_pulse) begin
-      cursor_reg <= run_cursor;
+    end else if (run_load) begin
+      cursor_reg <= cursor_start_reg;
     end else if (advance_go) begin
       cursor_reg <= cursor_reg + {{(TW - 32) {1'b0}}, head_data};
     end else if (shot_release && shot_moves) begin
@@ -244,7 +306,7 @@ module rqc_quantum_issue (
       cursor_start_reg  <= run_cursor;
       rebase_cursor_reg <= run_cursor;
       rebase_count_reg  <= 16'd0;
-    end else if (shot_release) begin
+    end else if (shot_release && !stale_shot_reg) begin
       rebase_cursor_reg <= shot_cursor;
       rebase_count_reg  <= rebase_count_reg + 16'd1;
     end
@@ -408,7 +470,7 @@ module rqc_quantum_issue (
 
   // ---------------------------------------------------------------- Outputs
 
-  assign issue_idle = fifo_empty && pipe_empty && (shot_state_reg == SHOT_IDLE);
+  assign issue_idle = fifo_empty && pipe_empty && (shot_state_reg == SHOT_IDLE) && !run_hold_reg;
   assign issue_at_shot = (shot_state_reg == SHOT_WAIT);
   assign issued_count = count_reg;
   assign cursor_start = cursor_start_reg;

@@ -14,6 +14,13 @@ module rqc_issue_chk (
     input wire [`RQC_NUM_LANES-1:0] step_lanes,
     input wire                      op_rd_en,
     input wire                      run_pulse,
+    input wire                      run_load,
+    input wire                      run_hold,
+    input wire                      head_stale,
+    input wire                      head_pop,
+    input wire                      stale_shot,
+    input wire                      shot_release,
+    input wire [              63:0] rebase,
     input wire                      copy_busy,
     input wire                      issue_at_shot,
     input wire                      issue_idle,
@@ -53,9 +60,26 @@ module rqc_issue_chk (
   assert property (@(posedge clk) disable iff (in_reset) m_q_valid != 0 |-> m_q_valid == step_lanes)
   else $error("a step was written in part");
 
-  // Cursor never moves back except when RUN loads it
-  assert property (@(posedge clk) disable iff (in_reset) !run_pulse |=> cursor >= $past(cursor))
+  // Cursor never moves back except when the RUN cursor is loaded
+  assert property (@(posedge clk) disable iff (in_reset) !run_load |=> cursor >= $past(cursor))
   else $error("cursor decreased");
+
+  // Entries of a new run wait for the RUN cursor
+  assert property (@(posedge clk) disable iff (in_reset) run_hold && head_pop |-> head_stale)
+  else $error("entry of the new run taken before its cursor was loaded");
+
+  // REBASE counts only the run's own boundaries
+  assert property (@(posedge clk) disable iff (in_reset)
+      shot_release && stale_shot && !run_pulse |=> $stable(
+      rebase
+  ))
+  else $error("REBASE changed at a boundary of the previous program");
+
+  assert property (@(posedge clk) disable iff (in_reset)
+      shot_release && !stale_shot && !run_pulse |=> rebase[63:48] == $past(
+      rebase[63:48]
+  ) + 16'd1)
+  else $error("REBASE count did not step at a boundary");
 
   // Nothing is looked up or written while the commit copy runs
   assert property (@(posedge clk) disable iff (in_reset) copy_busy |-> m_q_valid == 0 && !op_rd_en)
@@ -96,6 +120,13 @@ bind rqc_quantum_issue rqc_issue_chk u_issue_chk (
     .step_lanes     (u_expand.s3_lanes_reg),
     .op_rd_en       (op_rd_en),
     .run_pulse      (run_pulse),
+    .run_load       (run_load),
+    .run_hold       (run_hold_reg),
+    .head_stale     (head_stale),
+    .head_pop       (head_pop),
+    .stale_shot     (stale_shot_reg),
+    .shot_release   (shot_release),
+    .rebase         (rebase),
     .copy_busy      (copy_busy),
     .issue_at_shot  (issue_at_shot),
     .issue_idle     (issue_idle),

@@ -241,10 +241,13 @@ class IssueEnv:
         return [(value >> (8 * qubit)) & 0xFF for qubit in range(16)]
 
 
-def model_issue(env, entries, cursor):
-    """Expand the sent entries with the model, re-basing at shots as the testbench saw."""
-    returns = list(env.shot_returns)
-    rebases = list(env.rebase_times)
+def model_issue(env, entries, cursor, first_shot=0):
+    """Expand the sent entries with the model, re-basing at shots as the testbench saw.
+
+    ``first_shot`` is the number of boundaries the testbench saw before these entries.
+    """
+    returns = list(env.shot_returns[first_shot:])
+    rebases = list(env.rebase_times[first_shot:])
 
     cursors = []
 

@@ -312,6 +312,62 @@ async def rebase_register(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def rebase_across_run(dut):
+    """A RUN while a boundary of the previous program is held for credits and more of its entries wait."""
+    # The first boundary is held with an operation and a second boundary
+    # behind it in the FIFO. The RUN comes while they wait, and the new
+    # program's own entries queue up behind them. The old entries must play on
+    # the old cursor, and REBASE must show only the new program's boundary.
+    old_op = asm.operation(X90, mask=0x0003)
+    new_op = asm.operation(X90, mask=0x0030)
+    old_entries = [(KIND_ADVANCE, 100), (KIND_OP, old_op), (KIND_SHOT, 0),
+                   (KIND_ADVANCE, 40), (KIND_OP, old_op), (KIND_SHOT, 0)]
+    new_entries = [(KIND_ADVANCE, 24), (KIND_OP, new_op), (KIND_SHOT, 0),
+                   (KIND_ADVANCE, 8), (KIND_OP, new_op)]
+    env = IssueEnv(dut, make_table(), seed=23, valid_prob=1.0, ready_prob=1.0, credits=0, reserve=4)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    old_start = env.cursor_start
+    env.send(old_entries)
+    await env.cycles(200)
+    assert int(dut.issue_at_shot.value), "the first boundary was not held"
+    assert not env.rebase_times, "a boundary left without credits"
+
+    env.cursor_start = None
+    env._run_seen = False
+    env.run()
+    await env.cycles(2)
+    new_start = env.cursor_start
+    env.send(new_entries)
+    await env.cycles(200)
+    old_writes = len(env.writes)
+    held_rebase = int(dut.rebase.value)
+
+    env.credits = 4
+    await env.drain()
+    faults = []
+    if held_rebase != new_start:
+        faults.append(f"REBASE {held_rebase:#x} while the old boundary was held, expected {new_start:#x}")
+    if len(env.rebase_times) != 3:
+        faults.append(f"{len(env.rebase_times)} boundaries left, expected 3")
+    old_model = model_issue(env, old_entries, old_start)
+    new_model = model_issue(env, new_entries, new_start, first_shot=2)
+    old_steps = [step for step in old_model.steps if step.events]
+    if old_writes != 2:
+        faults.append(f"{old_writes} steps written while the boundary was held, expected 2")
+
+    class Both:
+        steps = old_model.steps + new_model.steps
+
+    faults += compare_steps(env, Both, "across RUN")
+    faults += compare_rebase(env, new_model, new_start, "across RUN")
+    if len(old_steps) != 4:
+        faults.append(f"the old entries gave {len(old_steps)} steps, the case needs 4")
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def commit_at_shot(dut):
     """A pending commit holds issue at the boundary until the copy is done."""
     gen = EntryGen(13, [X90, MEAS, H], shot_prob=0.5)
