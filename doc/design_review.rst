@@ -252,3 +252,14 @@ unit testbench as one-off cases, which are not in the suite.
      - Medium
      - Fixed with the row above.
      - ``quantum_issue``: rebase_across_run
+   * - A late event whose ERR.LATE pulse reaches the CSRs in the cycle of a
+       write that clears ERR.LATE keeps the bit set. The timeline saw the
+       clear a cycle later, after it had passed over the event, so LATE_INFO
+       kept the event from before the clear and the next late event, not
+       this one, replaced it.
+     - Low
+     - Fixed. The timeline registers the late event and decides the capture
+       in the cycle of its ERR.LATE pulse, and ``late_clear`` is no longer
+       registered, so the clear and the event meet in one cycle.
+     - ``host_port``: events_meet_a_clear; ``timeline``:
+       test_late_info_clear_meets_event

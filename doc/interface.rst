@@ -368,9 +368,35 @@ still reads as pending once the first copy is done.
 Errors
 ------
 
-ERR bits are sticky and cleared by writing one. An event in the same cycle as
-the write that clears its bit keeps the bit set, and SAT bits behave the same
-way. ``irq`` is high while ``ERR & IRQ_EN`` is non-zero.
+ERR bits are sticky and cleared by writing one. ``irq`` is high while
+``ERR & IRQ_EN`` is non-zero, and it changes in the same cycle as ERR.
+
+When an event reaches ERR in the same cycle as the write that clears its
+bit, the event wins. The rule holds for every ERR bit and every SAT bit, and
+its outcome in that cycle is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register or port
+     - Outcome
+   * - ERR bit of the event
+     - Stays set. Other bits named in the write are cleared.
+   * - SAT bit of the event (write to SAT)
+     - Stays set. ERR.SAT is set by the event as well.
+   * - LATE_INFO (write of one to ERR.LATE)
+     - Holds the event's lane and time, because this event is the first late
+       event since the clear. A later late event does not replace it.
+   * - ERR_INFO
+     - Takes the event's report. Writes to ERR never change ERR_INFO.
+   * - ``irq``
+     - Stays high, with no low cycle, if the event's bit is enabled in IRQ_EN.
+
+An event that reaches ERR one cycle before the write is cleared with the
+others (LATE_INFO then keeps its old value until the next late event), and
+one that reaches it in the cycle after sets the bit again, with ``irq`` low
+for that one cycle. When several late events reach ERR in one cycle,
+LATE_INFO takes the lowest lane.
 
 .. list-table::
    :header-rows: 1

@@ -138,8 +138,8 @@ RUN without STOP or CORE_RESET while the core is not RUNNING, and
 ``stop_pulse`` only for a STOP without RUN while it is RUNNING.
 ``commit_pending`` falls in the cycle after ``commit_done_pulse`` unless
 COMMIT was written during the copy, and ``sync_arm`` falls in the cycle after
-``sync_done_pulse``. ``late_clear`` is high for one cycle after a write of one
-to ERR.LATE. ``commit_done_pulse`` and ``sync_done_pulse`` also set
+``sync_done_pulse``. ``late_clear`` is high in the cycle of a write of one to
+ERR.LATE, not registered, so it meets the ERR.LATE pulse of the same cycle. ``commit_done_pulse`` and ``sync_done_pulse`` also set
 ERR.COMMIT_DONE and ERR.SYNC_DONE, and any ``sat_set`` bit sets ERR.SAT.
 
 The AXI engines check program accesses against a registered running flag,
@@ -509,8 +509,11 @@ cycle after the last lane inputs were presented.
 
 ``late_info`` holds ``{lane, time}`` of the first late event after the last
 ``late_clear`` pulse or ``rst_n``. The host port pulses ``late_clear`` when
-software writes one to ERR.LATE. A late event in the same cycle is captured.
-When several lanes have late events in one cycle, the lowest lane wins.
+software writes one to ERR.LATE. The event is registered first and the
+capture is decided in the cycle of its ERR.LATE pulse, so a ``late_clear`` in
+that cycle re-arms the capture for this event, as the clear leaves the ERR
+bit set. ``late_info`` changes in the cycle after the pulse, together with
+ERR. When several lanes have late events in one cycle, the lowest lane wins.
 
 ``err_info`` reports the lowest lane with an event in the cycle, and in that
 lane an unresolved event before a replaced pulse before a gap. Its qubit is

@@ -70,7 +70,6 @@ module rqc_csr (
   reg  [      `RQC_ERR_W-1:0] err_reg;
   reg  [      `RQC_ERR_W-1:0] irq_en_reg;
   reg  [     `RQC_TIME_W-1:0] epoch_reg;
-  reg                         late_clear_reg;
   reg  [           SAT_W-1:0] sat_reg;
   reg  [                 5:0] record_cfg_reg;
   reg  [                 3:0] err_qubit_reg;
@@ -187,7 +186,8 @@ module rqc_csr (
 
   // Sticky bits
   // An event in the cycle of a write-one-to-clear keeps its bit set, so no
-  // event is lost to a racing clear.
+  // event is lost to a racing clear. The LATE clear goes to the timeline in
+  // the write's cycle, so LATE_INFO takes an event that keeps ERR.LATE set.
   reg  [`RQC_ERR_W-1:0] err_events;
   wire [`RQC_ERR_W-1:0] err_clear = wr_err ? wr_bits[`RQC_ERR_W-1:0] : {`RQC_ERR_W{1'b0}};
   wire [`RQC_ERR_W-1:0] err_next = (err_reg & ~err_clear) | err_events;
@@ -203,17 +203,15 @@ module rqc_csr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      err_reg        <= {`RQC_ERR_W{1'b0}};
-      sat_reg        <= {SAT_W{1'b0}};
-      late_clear_reg <= 1'b0;
-      err_qubit_reg  <= 4'd0;
-      err_lane_reg   <= 5'd0;
-      irq_reg        <= 1'b0;
-      drained_reg    <= 1'b0;
+      err_reg       <= {`RQC_ERR_W{1'b0}};
+      sat_reg       <= {SAT_W{1'b0}};
+      err_qubit_reg <= 4'd0;
+      err_lane_reg  <= 5'd0;
+      irq_reg       <= 1'b0;
+      drained_reg   <= 1'b0;
     end else begin
       err_reg <= err_next;
       sat_reg <= (sat_reg & ~sat_clear) | sat_set;
-      late_clear_reg <= err_clear[`RQC_ERR_LATE];
       if (err_info_pulse) begin
         err_qubit_reg <= err_info[`RQC_ERR_INFO_QUBIT];
         err_lane_reg  <= err_info[`RQC_ERR_INFO_LANE];
@@ -282,7 +280,7 @@ module rqc_csr (
   assign gate_force     = gate_force_reg;
   assign record_reserve = record_cfg_reg;
   assign drained        = drained_now;
-  assign late_clear     = late_clear_reg;
+  assign late_clear     = err_clear[`RQC_ERR_LATE];
   assign irq            = irq_reg && rst_n;
 
 endmodule

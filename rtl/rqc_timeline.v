@@ -407,21 +407,14 @@ module rqc_timeline #(
     end
   end
 
-  reg        late_held_reg;
-  reg [52:0] late_info_reg;
+  // LATE_INFO is decided a cycle after the event, in step with the ERR.LATE
+  // pulse, because a clear written in that cycle must re-arm it for this event
+  reg [52:0] late_next_reg;
   always @(posedge clk) begin
-    if (!rst_n) begin
-      late_held_reg <= 1'b0;
-      late_info_reg <= 53'd0;
-    end else if (|late_event && (!late_held_reg || late_clear)) begin
-      late_held_reg <= 1'b1;
-      late_info_reg <= {late_lane, late_when};
-    end else if (late_clear) begin
-      late_held_reg <= 1'b0;
+    if (|late_event) begin
+      late_next_reg <= {late_lane, late_when};
     end
   end
-
-  assign late_info = late_info_reg;
 
   // Error info, lowest lane first, then unresolved, replaced, gap
   reg              info_any;
@@ -473,6 +466,22 @@ module rqc_timeline #(
       end
     end
   end
+
+  reg        late_held_reg;
+  reg [52:0] late_info_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_held_reg <= 1'b0;
+      late_info_reg <= 53'd0;
+    end else if (late_set_reg && (!late_held_reg || late_clear)) begin
+      late_held_reg <= 1'b1;
+      late_info_reg <= late_next_reg;
+    end else if (late_clear) begin
+      late_held_reg <= 1'b0;
+    end
+  end
+
+  assign late_info = late_info_reg;
 
   reg [`RQC_ERR_W-1:0] err_bits;
   always @(*) begin

@@ -509,6 +509,87 @@ async def control_and_status_registers(dut):
     assert len(env.targets["tl"].accesses) == writes, "a LANE_CNT write was forwarded"
 
 
+async def pulse_at_write(dut, offset, name, value, delay=0):
+    """Drive ``name`` for one cycle, ``delay`` cycles after the register write to ``offset`` reaches the CSRs.
+
+    Returns late_clear as seen in the write's cycle and in the next one.
+    """
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.u_csr.wr_en.value) and int(dut.u_csr.wr_addr.value) == offset >> 3:
+            break
+    clears = [int(dut.late_clear.value)]
+    for _ in range(delay):
+        await FallingEdge(dut.clk)
+    getattr(dut, name).value = value
+    await FallingEdge(dut.clk)
+    getattr(dut, name).value = 0
+    clears.append(int(dut.late_clear.value))
+    return clears
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def events_meet_a_clear(dut):
+    """Every sticky bit, ERR_INFO, late_clear and irq when an event meets the write that clears its bit."""
+    env = HostPortEnv(dut)
+    irq_low = []
+
+    async def watch_irq():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.irq.value):
+                irq_low.append(env.cycle)
+
+    await env.reset()
+    cocotb.start_soon(watch_irq())
+    await write64(env, CSR + IRQ_EN, 0x7FFF)
+    sources = [("err_set", 1 << bit, bit) for bit in range(15)]
+    sources += [("commit_done_pulse", 1, ERR_COMMIT_DONE), ("sync_done_pulse", 1, ERR_SYNC_DONE)]
+    sources += [("sat_set", 1 << line, ERR_SAT) for line in (0, 5, 6, 21)]
+    faults = []
+    for name, value, bit in sources:
+        for delay, kept in ((0, True), (1, False)):
+            # The bit is set by an earlier event, so irq is high when the clear comes
+            getattr(dut, name).value = value
+            await env.cycles(1)
+            getattr(dut, name).value = 0
+            await env.cycles(2)
+            irq_low.clear()
+            task = cocotb.start_soon(pulse_at_write(dut, ERR, name, value, delay))
+            await write64(env, CSR + ERR, MASK64)
+            clears = await task
+            await env.cycles(2)
+            err = await read64(env, CSR + ERR)
+            if err != 1 << bit:
+                faults.append(f"{name} {value:#x} {delay} cycles after the clear: ERR {err:#x}")
+            if kept and irq_low:
+                faults.append(f"{name} {value:#x} in the clear's cycle: irq low in cycles {irq_low}")
+            if not kept and len(irq_low) != 1:
+                faults.append(f"{name} {value:#x} after the clear: irq low {len(irq_low)} cycles, expected 1")
+            if clears != [1, 0]:
+                faults.append(f"late_clear {clears} in the write's cycle and the next, expected [1, 0]")
+            if name == "sat_set":
+                task = cocotb.start_soon(pulse_at_write(dut, SAT, name, value, delay))
+                await write64(env, CSR + SAT, MASK64)
+                await task
+                sat = await read64(env, CSR + SAT)
+                if sat != value:
+                    faults.append(f"SAT {sat:#x} after {value:#x} {delay} cycles after its clear")
+                await write64(env, CSR + SAT, MASK64)
+            await write64(env, CSR + ERR, MASK64)
+
+    # ERR_INFO takes the event's report whatever the write to ERR does
+    dut.err_info.value = 0x0A05
+    task = cocotb.start_soon(pulse_at_write(dut, ERR, "err_info_pulse", 1))
+    await write64(env, CSR + ERR, MASK64)
+    await task
+    info = await read64(env, CSR + ERR_INFO)
+    if info != 0x0A05:
+        faults.append(f"ERR_INFO {info:#x} after a report in the clear's cycle, expected 0xa05")
+    assert not faults, "\n".join(faults)
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def drained_falls_with_run(dut):
     """drained is low in the cycle a RUN takes effect and in every cycle after it while the core runs."""

@@ -557,6 +557,41 @@ async def test_late_info_clear(dut):
     assert int(dut.late_info.value.to_unsigned()) == (20 << 48 | 4 * now)
 
 
+async def run_to_late_pulse(env, clear_delay=None, limit=60):
+    """Run to the next ERR.LATE pulse and raise late_clear in its cycle (0) or the next (1)."""
+    dut = env.dut
+    for _ in range(limit):
+        if int(dut.err_set.value.to_unsigned()) >> ERR_LATE & 1:
+            break
+        await env.step()
+    else:
+        raise AssertionError("no ERR.LATE pulse")
+    if clear_delay == 1:
+        await env.step()
+    if clear_delay is not None:
+        dut.late_clear.value = 1
+    await env.step()
+    dut.late_clear.value = 0
+    await env.run(4)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_late_info_clear_meets_event(dut):
+    """A clear in the cycle of an ERR.LATE pulse re-arms LATE_INFO for that event, one a cycle later does not."""
+    env = await new_env(dut)
+    env.check = False
+    await env.run(4)
+    lanes = []
+    for lane, clear_delay in ((2, None), (20, 0), (9, None), (5, 1), (7, None)):
+        now = env.cycle
+        env.queue(pulse(lane, 4 * now + 1, 1))
+        await run_to_late_pulse(env, clear_delay)
+        lanes.append(int(dut.late_info.value.to_unsigned()) >> 48)
+    # The first event, the one that met the clear, held through a later one
+    # and through a clear after its own pulse, then the next one after that
+    assert lanes == [2, 20, 20, 20, 7], f"LATE_INFO lanes {lanes}"
+
+
 def gate_enables(dut):
     """Queue storage and arm slot gate enables of every lane, as two bit masks."""
     storage = 0
