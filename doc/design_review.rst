@@ -241,7 +241,25 @@ unit testbench as one-off cases, which are not in the suite.
        that takes count 1 for the new program's first QSHOT uses the wrong
        cursor.
      - Low
-     - Open. Count only boundaries handed to issue after the RUN, or let a
-       RUN take effect only once issue is idle, and say which in the
-       specification.
-     - Not written
+     - Fixed. Issue counts the entries it holds at the RUN as the previous
+       program's. They play on the old cursor, an old boundary leaves REBASE
+       alone, and the RUN cursor is loaded once they are gone.
+     - ``quantum_issue``: rebase_across_run
+   * - The same program has an operation, a wait and a second QSHOT behind
+       the held boundary in the issue FIFO. After the RUN they were expanded
+       on the new program's cursor, so the old wait shifted every event of
+       the new program and the old QSHOT took count 1.
+     - Medium
+     - Fixed with the row above.
+     - ``quantum_issue``: rebase_across_run
+   * - A late event whose ERR.LATE pulse reaches the CSRs in the cycle of a
+       write that clears ERR.LATE keeps the bit set. The timeline saw the
+       clear a cycle later, after it had passed over the event, so LATE_INFO
+       kept the event from before the clear and the next late event, not
+       this one, replaced it.
+     - Low
+     - Fixed. The timeline registers the late event and decides the capture
+       in the cycle of its ERR.LATE pulse, and ``late_clear`` is no longer
+       registered, so the clear and the event meet in one cycle.
+     - ``host_port``: events_meet_a_clear; ``timeline``:
+       test_late_info_clear_meets_event

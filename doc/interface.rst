@@ -369,9 +369,35 @@ still reads as pending once the first copy is done.
 Errors
 ------
 
-ERR bits are sticky and cleared by writing one. An event in the same cycle as
-the write that clears its bit keeps the bit set, and SAT bits behave the same
-way. ``irq`` is high while ``ERR & IRQ_EN`` is non-zero.
+ERR bits are sticky and cleared by writing one. ``irq`` is high while
+``ERR & IRQ_EN`` is non-zero, and it changes in the same cycle as ERR.
+
+When an event reaches ERR in the same cycle as the write that clears its
+bit, the event wins. The rule holds for every ERR bit and every SAT bit, and
+its outcome in that cycle is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register or port
+     - Outcome
+   * - ERR bit of the event
+     - Stays set. Other bits named in the write are cleared.
+   * - SAT bit of the event (write to SAT)
+     - Stays set. ERR.SAT is set by the event as well.
+   * - LATE_INFO (write of one to ERR.LATE)
+     - Holds the event's lane and time, because this event is the first late
+       event since the clear. A later late event does not replace it.
+   * - ERR_INFO
+     - Takes the event's report. Writes to ERR never change ERR_INFO.
+   * - ``irq``
+     - Stays high, with no low cycle, if the event's bit is enabled in IRQ_EN.
+
+An event that reaches ERR one cycle before the write is cleared with the
+others (LATE_INFO then keeps its old value until the next late event), and
+one that reaches it in the cycle after sets the bit again, with ``irq`` low
+for that one cycle. When several late events reach ERR in one cycle,
+LATE_INFO takes the lowest lane.
 
 .. list-table::
    :header-rows: 1
@@ -1170,6 +1196,18 @@ the cycle of an update returns either value. Before issue leaves a boundary,
 it stalls while fewer credits are free than RECORD_CFG asks, and while a
 commit is pending it stalls until the block's timeline is drained, the commit
 copy runs and the version steps.
+
+A RUN can take effect while issue still holds quantum entries of the previous
+program, for example a boundary waiting for record credits after that program
+halted, with more entries behind it. Those entries are expanded first, in
+order, on the previous program's cursor, and such a boundary still waits for
+credits and any pending commit and still re-bases that old cursor. It leaves
+REBASE unchanged, so after a RUN REBASE shows only the new program's
+boundaries (count 1 for its first QSHOT). Issue loads the cursor with
+CURSOR_START only when the last old entry and boundary have left, and the new
+program's entries wait in the FIFO until then. Their times are counted from
+CURSOR_START whatever the wait was, so a long wait can make them late. A host
+that wants no such wait starts the next program only after DRAINED is set.
 
 A commit copies the shadow calibration to the active copy: the registers at
 once and the opcode table one entry a cycle, then the version increments.
