@@ -78,6 +78,9 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*acc_out*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*halt_pulse*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*lane_en*"
 
+// The readout's shot parities stay open until the results unit takes them
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*res_*shot*"
+
 // Results: the widest writable results register (HIST_CFG) has 44 bits, so
 // the upper write data and strobes are not taken
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wdata'[63:44]*"

@@ -18,6 +18,7 @@ module rqc_acq_tone (
     input  wire                         win_first,
     input  wire [                  7:0] win_mask,
     input  wire                         win_credit,
+    input  wire                         win_shot,
     // drive tone and ADC
     input  wire [                 31:0] acc,
     input  wire [                 31:0] freq,
@@ -41,6 +42,7 @@ module rqc_acq_tone (
     output wire                         result_first,
     output wire [                  7:0] result_mask,
     output wire                         result_credit,
+    output wire                         result_shot,
     output wire [`RQC_WIN_CYCLES_W-1:0] result_cycles,
     output wire [                  1:0] result_pos,
     output wire                         busy
@@ -452,7 +454,7 @@ module rqc_acq_tone (
 
   // Window descriptors, from capture to result. At most three windows of one
   // tone are between the two under the window gap rule.
-  localparam integer DESC_W = 1 + 8 + 1 + CYCLES_W + 2;
+  localparam integer DESC_W = 1 + 8 + 1 + 1 + CYCLES_W + 2;
   localparam integer DESC_DEPTH = 4;
 
   reg [DESC_W-1:0] desc_reg[0:DESC_DEPTH-1];
@@ -475,12 +477,12 @@ module rqc_acq_tone (
 
   always @(posedge clk) begin
     if (start) begin
-      desc_reg[desc_tail] <= {win_first, win_mask, win_credit, win_cycles, win_pos};
+      desc_reg[desc_tail] <= {win_first, win_mask, win_credit, win_shot, win_cycles, win_pos};
     end
   end
 
   assign result_load = result_token;
-  assign {result_first, result_mask, result_credit, result_cycles, result_pos} =
+  assign {result_first, result_mask, result_credit, result_shot, result_cycles, result_pos} =
       desc_reg[desc_head];
 
   assign busy = pend_valid || phase_active || |token_valid || read_active || shift_valid ||

@@ -11,13 +11,15 @@
 module rqc_arm_stage #(
     parameter TONES      = 4,
     parameter KIND       = 0,
-    parameter QUBIT_BASE = 0
+    parameter QUBIT_BASE = 0,
+    parameter PAYLOAD_W  = `RQC_TL_PAYLOAD_W
 ) (
     input  wire                                        clk,
     input  wire                                        core_rst_n,
     input  wire                                        test_mode,
     input  wire                                        rel_valid,
     input  wire [                  `RQC_PAYLOAD_W-1:0] rel_payload,
+    input  wire [                       PAYLOAD_W-1:0] rel_store,
     input  wire [                                 1:0] rel_pos,
     input  wire [                                 3:0] rel_wait,
     input  wire                                        rel_late,
@@ -26,7 +28,7 @@ module rqc_arm_stage #(
     output reg  [  `RQC_ARM_DEPTH*`RQC_TL_CLASS_W-1:0] grp_class,
     output reg  [            `RQC_ARM_DEPTH*TONES-1:0] grp_pass,
     output reg  [                `RQC_ARM_DEPTH*2-1:0] grp_pos,
-    output reg  [`RQC_ARM_DEPTH*`RQC_TL_PAYLOAD_W-1:0] grp_payload,
+    output reg  [          `RQC_ARM_DEPTH*PAYLOAD_W-1:0] grp_payload,
     output reg  [                                 3:0] grp_unresolved_count,
     output reg  [                                 3:0] grp_unresolved_qubit,
     output wire                                        idle_next
@@ -39,7 +41,6 @@ module rqc_arm_stage #(
   localparam SLOTS = `RQC_ARM_DEPTH;
   localparam RANK_W = $clog2(SLOTS);
   localparam CLASS_W = `RQC_TL_CLASS_W;
-  localparam PAYLOAD_W = `RQC_TL_PAYLOAD_W;
   localparam COND_W = 15;
   localparam [3:0] QUBIT_FIRST = QUBIT_BASE[3:0];
 
@@ -114,7 +115,8 @@ module rqc_arm_stage #(
 
   // Leaving slots
   // A feedline shows one window per tone and one marker per cycle. A due
-  // window waits while an older due window shares a tone, and a marker waits
+  // window waits while an older window that shares a tone is still in a slot,
+  // so a late window never overtakes an older one of its tone. A marker waits
   // until every older slot has left or leaves with it, so a shot never closes
   // ahead of its own windows.
   reg [SLOTS-1:0] leave_plain;
@@ -127,7 +129,7 @@ module rqc_arm_stage #(
       leave_plain[i] = due[i] & ~is_marker[i];
       if (KIND == KIND_ACQ) begin
         for (j = 0; j < SLOTS; j = j + 1) begin
-          if (older_reg[i][j] && due[j] && is_window[j] && is_window[i] &&
+          if (older_reg[i][j] && slot_valid_reg[j] && is_window[j] && is_window[i] &&
               |(slot_tones_reg[i] & slot_tones_reg[j])) begin
             leave_plain[i] = 1'b0;
           end
@@ -305,7 +307,7 @@ module rqc_arm_stage #(
         slot_tones_reg[k]   <= rel_tones[TONES-1:0];
         slot_cond_reg[k]    <= rel_payload[`RQC_EV_COND];
         slot_pos_reg[k]     <= rel_pos;
-        slot_payload_reg[k] <= rel_payload[PAYLOAD_W-1:0];
+        slot_payload_reg[k] <= rel_store;
       end
     end
   end

@@ -409,6 +409,13 @@
 // Slot copy of an entry's payload, up to the pulse's flat top
 `define RQC_TL_PAYLOAD_W      51
 
+// Slot copy on an acquisition lane: the window fields, then the gap tones and
+// shot parity decided at release and the queued cycle
+`define RQC_TL_ACQ_PAYLOAD_W  78
+`define RQC_TL_WIN_GAP        30:23
+`define RQC_TL_WIN_SHOT       31
+`define RQC_TL_WIN_CYCLE      77:32
+
 // ---------------------------------------------------------------------------
 // Results statistics
 // ---------------------------------------------------------------------------

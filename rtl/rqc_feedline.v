@@ -1,14 +1,15 @@
 `include "rqc_defs.vh"
 
 // One feedline of up to eight acquisition tones on its own lane clock.
-// Windows that run go to their tone, and muted ones (late or too close) only
-// wait in small per-tone slots until their end, so both report in W + 9. We
-// keep the latest report cycle of every window seen so far and let a shot
-// marker out one cycle after the reports of all windows that entered before it.
+// Windows that run go to their tone and report in W + 9. Muted ones (late or
+// too close) only wait in a small queue per tone until their end and behind
+// every older window of the tone. We keep the latest report cycle of every
+// window seen so far and let a shot marker out one cycle after the reports of
+// all windows that entered before it.
 module rqc_feedline #(
     parameter integer TONES = `RQC_RO_TONES,
     parameter integer SEL_BASE = 80,
-    parameter integer MUTED_DEPTH = 2,
+    parameter integer MUTED_DEPTH = 4,
     parameter integer MARKER_DEPTH = 4
 ) (
     input  wire                               clk,
@@ -27,6 +28,9 @@ module rqc_feedline #(
     input  wire [                  TONES-1:0] win_first,
     input  wire [                TONES*8-1:0] win_mask,
     input  wire [                  TONES-1:0] win_credit,
+    input  wire [                  TONES-1:0] win_shot,
+    input  wire [      TONES*`RQC_TIME_W-1:0] win_time,
+    input  wire [TONES*`RQC_WIN_CYCLES_W-1:0] win_delay,
     input  wire                               marker_valid,
     // calibration
     input  wire [      TONES*`RQC_DISC_W-1:0] disc_cos,
@@ -50,7 +54,9 @@ module rqc_feedline #(
     output reg  [                  TONES-1:0] res_first,
     output reg  [                TONES*8-1:0] res_mask,
     output reg  [                  TONES-1:0] res_credit,
+    output reg  [                  TONES-1:0] res_shot,
     output reg                                res_marker,
+    output reg                                res_marker_shot,
     output reg                                busy
 );
 
@@ -119,6 +125,7 @@ module rqc_feedline #(
   wire [TONES-1:0] tone_first;
   wire [7:0] tone_mask[0:TONES-1];
   wire [TONES-1:0] tone_credit;
+  wire [TONES-1:0] tone_shot;
   wire [CYCLES_W-1:0] tone_cycles[0:TONES-1];
   wire [1:0] tone_pos[0:TONES-1];
   wire [TONES-1:0] tone_busy;
@@ -139,6 +146,7 @@ module rqc_feedline #(
           .win_first    (win_first[g]),
           .win_mask     (win_mask[8*g+:8]),
           .win_credit   (win_credit[g]),
+          .win_shot     (win_shot[g]),
           .acc          (acc[32*g+:32]),
           .freq         (freq[32*g+:32]),
           .kernel_active(kernel_active[g]),
@@ -158,6 +166,7 @@ module rqc_feedline #(
           .result_first (tone_first[g]),
           .result_mask  (tone_mask[g]),
           .result_credit(tone_credit[g]),
+          .result_shot  (tone_shot[g]),
           .result_cycles(tone_cycles[g]),
           .result_pos   (tone_pos[g]),
           .busy         (tone_busy[g])
@@ -183,75 +192,118 @@ module rqc_feedline #(
     end
   end
 
-  // Muted windows wait for their end in per-tone slots
-  reg muted_valid[0:TONES-1][0:MUTED_DEPTH-1];
+  // Muted windows
+  // They take no samples and wait in a small queue per tone until their own
+  // end, counted from the cycle they arrive in, and until every older running
+  // window of the tone has reported. Only the oldest reports, so a tone's
+  // results leave in window order however late a window came.
+  localparam integer MUTED_PTR_W = $clog2(MUTED_DEPTH);
+  localparam integer AHEAD_W = 3;
+  localparam [MUTED_PTR_W:0] MUTED_FULL = MUTED_DEPTH[MUTED_PTR_W:0];
+
+  reg [MUTED_PTR_W-1:0] muted_head[0:TONES-1];
+  reg [MUTED_PTR_W:0] muted_used[0:TONES-1];
   reg [COUNT_W-1:0] muted_count[0:TONES-1][0:MUTED_DEPTH-1];
   reg muted_zero[0:TONES-1][0:MUTED_DEPTH-1];
+  reg [AHEAD_W-1:0] muted_ahead[0:TONES-1][0:MUTED_DEPTH-1];
   reg muted_late[0:TONES-1][0:MUTED_DEPTH-1];
   reg muted_gap[0:TONES-1][0:MUTED_DEPTH-1];
   reg muted_first[0:TONES-1][0:MUTED_DEPTH-1];
   reg [7:0] muted_mask[0:TONES-1][0:MUTED_DEPTH-1];
   reg muted_credit[0:TONES-1][0:MUTED_DEPTH-1];
-  reg [CYCLES_W-1:0] muted_cycles[0:TONES-1][0:MUTED_DEPTH-1];
-  reg [1:0] muted_pos[0:TONES-1][0:MUTED_DEPTH-1];
+  reg muted_shot[0:TONES-1][0:MUTED_DEPTH-1];
+  reg [TIME_W-1:0] muted_time[0:TONES-1][0:MUTED_DEPTH-1];
+  reg [AHEAD_W-1:0] running[0:TONES-1];
 
-  // Slot choice per tone: the first free slot takes a new muted window, and
-  // the first due slot reports unless the running window reports this cycle.
-  reg [MUTED_DEPTH-1:0] muted_take[0:TONES-1];
-  reg [MUTED_DEPTH-1:0] muted_report[0:TONES-1];
+  // Cycles from arrival to the report decision, one cycle before the result
+  // would have loaded had the window run
+  reg [COUNT_W-1:0] muted_wait[0:TONES-1];
+
+  always @(*) begin : muted_wait_calc
+    reg [COUNT_W-1:0] lead;
+    for (t = 0; t < TONES; t = t + 1) begin
+      lead = REPORT_LEAD + cycles[t];
+      muted_wait[t] = (lead > win_delay[CYCLES_W*t+:CYCLES_W]) ?
+          lead - win_delay[CYCLES_W*t+:CYCLES_W] : {COUNT_W{1'b0}};
+    end
+  end
+
+  // A muted window that arrives late reports sooner than its length says
+  reg [CYCLES_W-1:0] muted_span[0:TONES-1];
+
+  always @(*) begin
+    for (t = 0; t < TONES; t = t + 1) begin
+      muted_span[t] = (muted_wait[t] > REPORT_LEAD) ? muted_wait[t] - REPORT_LEAD : {CYCLES_W{1'b0}};
+    end
+  end
+
+  reg [TONES-1:0] muted_take;
+  reg [TONES-1:0] muted_clear;
+  reg [TONES-1:0] muted_report;
   reg [TONES-1:0] muted_overflow;
+  reg [MUTED_PTR_W-1:0] muted_tail[0:TONES-1];
   reg muted_due_any;
 
-  always @(*) begin : slot_choice
-    reg taken;
-    reg reported;
+  always @(*) begin : muted_choice
+    reg [MUTED_PTR_W-1:0] head;
     muted_due_any = 1'b0;
     for (t = 0; t < TONES; t = t + 1) begin
-      taken = !(win_valid[t] && muted[t]);
-      reported = tone_load[t];
-      muted_take[t] = {MUTED_DEPTH{1'b0}};
-      muted_report[t] = {MUTED_DEPTH{1'b0}};
+      head = muted_head[t];
+      muted_tail[t] = muted_head[t] + muted_used[t][MUTED_PTR_W-1:0];
+      muted_take[t] = win_valid[t] && muted[t] && muted_used[t] != MUTED_FULL;
+      muted_overflow[t] = win_valid[t] && muted[t] && muted_used[t] == MUTED_FULL;
+      muted_clear[t] = muted_used[t] != 0 && muted_ahead[t][head] == {AHEAD_W{1'b0}};
+      muted_report[t] = muted_clear[t] && muted_zero[t][head];
       for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
-        if (muted_valid[t][s] && muted_zero[t][s]) begin
+        if (s[MUTED_PTR_W:0] < muted_used[t] && muted_zero[t][muted_head[t]+s[MUTED_PTR_W-1:0]]) begin
           muted_due_any = 1'b1;
-          if (!reported) begin
-            muted_report[t][s] = 1'b1;
-            reported = 1'b1;
-          end
-        end
-        if (!muted_valid[t][s] && !taken) begin
-          muted_take[t][s] = 1'b1;
-          taken = 1'b1;
         end
       end
-      muted_overflow[t] = !taken;
     end
   end
 
   always @(posedge clk) begin
     for (t = 0; t < TONES; t = t + 1) begin
-      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
-        if (!core_rst_n) begin
-          muted_valid[t][s] <= 1'b0;
-        end else if (muted_take[t][s]) begin
-          muted_valid[t][s] <= 1'b1;
-        end else if (muted_report[t][s]) begin
-          muted_valid[t][s] <= 1'b0;
+      if (!core_rst_n) begin
+        muted_head[t] <= {MUTED_PTR_W{1'b0}};
+        muted_used[t] <= {(MUTED_PTR_W + 1) {1'b0}};
+        running[t]    <= {AHEAD_W{1'b0}};
+      end else begin
+        if (muted_report[t]) begin
+          muted_head[t] <= muted_head[t] + {{(MUTED_PTR_W - 1) {1'b0}}, 1'b1};
         end
+        muted_used[t] <= muted_used[t] + {{MUTED_PTR_W{1'b0}}, muted_take[t]} -
+            {{MUTED_PTR_W{1'b0}}, muted_report[t]};
+        running[t] <= running[t] + {{(AHEAD_W - 1) {1'b0}}, win_valid[t] && !muted[t]} -
+            {{(AHEAD_W - 1) {1'b0}}, tone_load[t]};
+      end
+    end
+  end
 
-        if (muted_take[t][s]) begin
-          muted_count[t][s]  <= REPORT_LEAD + cycles[t];
-          muted_zero[t][s]   <= 1'b0;
+  // Slot contents, counted down and read only while valid. A registered flag
+  // marks a zero count, so the report choice does not wait for the compare.
+  always @(posedge clk) begin
+    for (t = 0; t < TONES; t = t + 1) begin
+      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
+        if (muted_take[t] && muted_tail[t] == s[MUTED_PTR_W-1:0]) begin
+          muted_count[t][s]  <= muted_wait[t];
+          muted_zero[t][s]   <= muted_wait[t] == {COUNT_W{1'b0}};
+          muted_ahead[t][s]  <= running[t] - {{(AHEAD_W - 1) {1'b0}}, tone_load[t]};
           muted_late[t][s]   <= win_late[t];
           muted_gap[t][s]    <= win_gap[t];
           muted_first[t][s]  <= win_first[t];
           muted_mask[t][s]   <= win_mask[8*t+:8];
           muted_credit[t][s] <= win_credit[t];
-          muted_cycles[t][s] <= cycles[t];
-          muted_pos[t][s]    <= win_pos[2*t+:2];
-        end else if (muted_valid[t][s] && muted_count[t][s] != {COUNT_W{1'b0}}) begin
-          muted_count[t][s] <= muted_count[t][s] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
-          muted_zero[t][s]  <= muted_count[t][s] == {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          muted_shot[t][s]   <= win_shot[t];
+          muted_time[t][s]   <= win_time[TIME_W*t+:TIME_W];
+        end else begin
+          if (muted_count[t][s] != {COUNT_W{1'b0}}) begin
+            muted_count[t][s] <= muted_count[t][s] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+            muted_zero[t][s]  <= muted_count[t][s] == {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          end
+          if (tone_load[t] && muted_ahead[t][s] != {AHEAD_W{1'b0}}) begin
+            muted_ahead[t][s] <= muted_ahead[t][s] - {{(AHEAD_W - 1) {1'b0}}, 1'b1};
+          end
         end
       end
     end
@@ -260,7 +312,8 @@ module rqc_feedline #(
   // Result registers
   // The timebase is registered first because it arrives late in the cycle.
   // The lane clock runs from a window's capture to its report, so the register
-  // always holds the previous cycle's value when a result loads.
+  // always holds the previous cycle's value when a running window's result
+  // loads, and that result loads at its own end.
   reg [TIME_W-3:0] timebase_reg;
   reg [TIME_W-1:0] report_time  [0:TONES-1];
 
@@ -268,37 +321,26 @@ module rqc_feedline #(
     timebase_reg <= timebase[TIME_W-1:2];
   end
 
-  always @(*) begin : report_select
-    reg [CYCLES_W-1:0] report_cycles;
-    reg [1:0] report_pos;
+  always @(*) begin
     for (t = 0; t < TONES; t = t + 1) begin
-      report_cycles = tone_cycles[t];
-      report_pos = tone_pos[t];
-      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
-        if (muted_report[t][s]) begin
-          report_cycles = muted_cycles[t][s];
-          report_pos = muted_pos[t][s];
-        end
-      end
       report_time[t] = {
-        timebase_reg - {{(TIME_W - 2 - CYCLES_W) {1'b0}}, report_cycles + RESULT_BACK}, report_pos
+        timebase_reg - {{(TIME_W - 2 - CYCLES_W) {1'b0}}, tone_cycles[t] + RESULT_BACK}, tone_pos[t]
       };
     end
   end
-
 
   always @(posedge clk) begin
     if (!core_rst_n) begin
       res_valid <= {TONES{1'b0}};
     end else begin
-      for (t = 0; t < TONES; t = t + 1) begin
-        res_valid[t] <= tone_load[t] || |muted_report[t];
-      end
+      res_valid <= tone_load | muted_report;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : result_load
+    reg [MUTED_PTR_W-1:0] head;
     for (t = 0; t < TONES; t = t + 1) begin
+      head = muted_head[t];
       if (tone_load[t]) begin
         res_bit[t]                 <= tone_bit[t];
         res_late[t]                <= 1'b0;
@@ -309,19 +351,18 @@ module rqc_feedline #(
         res_first[t]               <= tone_first[t];
         res_mask[8*t+:8]           <= tone_mask[t];
         res_credit[t]              <= tone_credit[t];
-      end
-      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
-        if (muted_report[t][s]) begin
-          res_bit[t]                 <= 1'b0;
-          res_late[t]                <= muted_late[t][s];
-          res_gap[t]                 <= muted_gap[t][s];
-          res_i[ACC_W*t+:ACC_W]      <= {ACC_W{1'b0}};
-          res_q[ACC_W*t+:ACC_W]      <= {ACC_W{1'b0}};
-          res_time[TIME_W*t+:TIME_W] <= report_time[t];
-          res_first[t]               <= muted_first[t][s];
-          res_mask[8*t+:8]           <= muted_mask[t][s];
-          res_credit[t]              <= muted_credit[t][s];
-        end
+        res_shot[t]                <= tone_shot[t];
+      end else if (muted_report[t]) begin
+        res_bit[t]                 <= 1'b0;
+        res_late[t]                <= muted_late[t][head];
+        res_gap[t]                 <= muted_gap[t][head];
+        res_i[ACC_W*t+:ACC_W]      <= {ACC_W{1'b0}};
+        res_q[ACC_W*t+:ACC_W]      <= {ACC_W{1'b0}};
+        res_time[TIME_W*t+:TIME_W] <= muted_time[t][head];
+        res_first[t]               <= muted_first[t][head];
+        res_mask[8*t+:8]           <= muted_mask[t][head];
+        res_credit[t]              <= muted_credit[t][head];
+        res_shot[t]                <= muted_shot[t][head];
       end
     end
   end
@@ -348,7 +389,7 @@ module rqc_feedline #(
     end
     for (t = 0; t < TONES; t = t + 1) begin
       if (win_valid[t]) begin
-        capture_cycles[t] <= cycles[t];
+        capture_cycles[t] <= muted[t] ? muted_span[t] : cycles[t];
       end
     end
   end
@@ -446,15 +487,24 @@ module rqc_feedline #(
     end
   end
 
+  // Parity of the shot the next marker closes
+  reg open_shot;
+
   always @(posedge clk) begin
     if (!core_rst_n) begin
-      group_head <= {MARKER_PTR_W{1'b0}};
-      group_used <= {(MARKER_PTR_W + 1) {1'b0}};
-      res_marker <= 1'b0;
+      group_head      <= {MARKER_PTR_W{1'b0}};
+      group_used      <= {(MARKER_PTR_W + 1) {1'b0}};
+      res_marker      <= 1'b0;
+      res_marker_shot <= 1'b0;
+      open_shot       <= 1'b0;
     end else begin
       group_head <= group_head_next;
       group_used <= group_used_next;
       res_marker <= marker_fire;
+      if (marker_fire) begin
+        res_marker_shot <= open_shot;
+        open_shot       <= ~open_shot;
+      end
     end
     for (s = 0; s < MARKER_DEPTH; s = s + 1) begin
       group_count[s]   <= group_count_next[s];
@@ -468,9 +518,7 @@ module rqc_feedline #(
   always @(*) begin
     muted_any = 1'b0;
     for (t = 0; t < TONES; t = t + 1) begin
-      for (s = 0; s < MUTED_DEPTH; s = s + 1) begin
-        muted_any = muted_any || muted_valid[t][s];
-      end
+      muted_any = muted_any || muted_used[t] != 0;
     end
   end
 

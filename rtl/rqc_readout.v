@@ -8,7 +8,7 @@
 module rqc_readout #(
     parameter integer LINES        = `RQC_NUM_ACQ_LINES,
     parameter integer TONES        = `RQC_RO_TONES,
-    parameter integer MUTED_DEPTH  = 2,
+    parameter integer MUTED_DEPTH  = 4,
     parameter integer MARKER_DEPTH = 4
 ) (
     input  wire [                        LINES-1:0] lane_clk,
@@ -27,6 +27,9 @@ module rqc_readout #(
     input  wire [                  LINES*TONES-1:0] win_first,
     input  wire [                LINES*TONES*8-1:0] win_mask,
     input  wire [                  LINES*TONES-1:0] win_credit,
+    input  wire [                  LINES*TONES-1:0] win_shot,
+    input  wire [      LINES*TONES*`RQC_TIME_W-1:0] win_time,
+    input  wire [LINES*TONES*`RQC_WIN_CYCLES_W-1:0] win_delay,
     input  wire [                        LINES-1:0] marker_valid,
     // calibration
     input  wire [      LINES*TONES*`RQC_DISC_W-1:0] disc_cos,
@@ -50,7 +53,9 @@ module rqc_readout #(
     output wire [                  LINES*TONES-1:0] res_first,
     output wire [                LINES*TONES*8-1:0] res_mask,
     output wire [                  LINES*TONES-1:0] res_credit,
+    output wire [                  LINES*TONES-1:0] res_shot,
     output wire [                        LINES-1:0] res_marker,
+    output wire [                        LINES-1:0] res_marker_shot,
     output wire [                        LINES-1:0] busy
 );
 
@@ -61,6 +66,7 @@ module rqc_readout #(
   localparam integer THR_W = `RQC_DISC_THR_W;
   localparam integer ACC_W = `RQC_ACQ_ACC_W;
   localparam integer TIME_W = `RQC_TIME_W;
+  localparam integer DELAY_W = `RQC_WIN_CYCLES_W;
   localparam integer WORD_W = `RQC_LMEM_DATA_W;
   localparam integer SEL_WEIGHT = 80;
 
@@ -93,6 +99,9 @@ module rqc_readout #(
           .win_first   (win_first[Q0+:TONES]),
           .win_mask    (win_mask[8*Q0+:8*TONES]),
           .win_credit  (win_credit[Q0+:TONES]),
+          .win_shot    (win_shot[Q0+:TONES]),
+          .win_time    (win_time[TIME_W*Q0+:TIME_W*TONES]),
+          .win_delay   (win_delay[DELAY_W*Q0+:DELAY_W*TONES]),
           .marker_valid(marker_valid[l]),
           .disc_cos    (disc_cos[DISC_W*Q0+:DISC_W*TONES]),
           .disc_sin    (disc_sin[DISC_W*Q0+:DISC_W*TONES]),
@@ -113,7 +122,9 @@ module rqc_readout #(
           .res_first   (res_first[Q0+:TONES]),
           .res_mask    (res_mask[8*Q0+:8*TONES]),
           .res_credit  (res_credit[Q0+:TONES]),
+          .res_shot    (res_shot[Q0+:TONES]),
           .res_marker  (res_marker[l]),
+          .res_marker_shot(res_marker_shot[l]),
           .busy        (busy[l])
       );
     end

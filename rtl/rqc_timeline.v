@@ -59,6 +59,9 @@ module rqc_timeline #(
     output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_first,
     output wire [                             (ACQ_LINES*`RQC_RO_TONES)*8-1:0] win_mask,
     output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_credit,
+    output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_shot,
+    output wire [                    (ACQ_LINES*`RQC_RO_TONES)*`RQC_TIME_W-1:0] win_time,
+    output wire [              (ACQ_LINES*`RQC_RO_TONES)*`RQC_WIN_CYCLES_W-1:0] win_delay,
     output wire [                                               ACQ_LINES-1:0] marker_valid,
     // Power and status
     output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] lane_wake,
@@ -135,6 +138,7 @@ module rqc_timeline #(
                               IS_FLUX ? n - LANE_FLUX0 :
                                         `RQC_RO_TONES * (n - LANE_ACQ0);
       localparam [3:0] QUBIT_FIRST = QUBIT_BASE[3:0];
+      localparam LANE_PAYLOAD_W = KIND == 2 ? `RQC_TL_ACQ_PAYLOAD_W : PAYLOAD_W;
 
       // Queue
       wire                    rel_valid;
@@ -165,24 +169,45 @@ module rqc_timeline #(
       assign late_event[n] = rel_valid & rel_late;
       assign late_time[n*`RQC_TIME_W+:`RQC_TIME_W] = rel_entry[`RQC_ENTRY_W-1:TIME_LSB];
 
+      // Slot copy, with the window's gap, shot and time on acquisition lanes
+      wire [LANE_PAYLOAD_W-1:0] rel_store;
+
+      if (KIND == 2) begin : g_acq_release
+        rqc_window_release u_release (
+            .clk       (clk),
+            .core_rst_n(core_clear_n),
+            .sync_clear(sync_clear_pulse),
+            .rel_valid (rel_valid),
+            .rel_type  (rel_entry[`RQC_EV_TYPE]),
+            .rel_tones (rel_entry[`RQC_EV_TONES]),
+            .rel_time  (rel_entry[`RQC_ENTRY_W-1:TIME_LSB]),
+            .rel_window(rel_entry[`RQC_EV_WIN_CREDIT:0]),
+            .rel_store (rel_store)
+        );
+      end else begin : g_release
+        assign rel_store = rel_entry[LANE_PAYLOAD_W-1:0];
+      end
+
       // Arm stage
       wire [  SLOTS*CLASS_W-1:0] grp_class;
       wire [    SLOTS*TONES-1:0] grp_pass;
       wire [        SLOTS*2-1:0] grp_pos;
-      wire [SLOTS*PAYLOAD_W-1:0] grp_payload;
+      wire [SLOTS*LANE_PAYLOAD_W-1:0] grp_payload;
       wire [                3:0] grp_unresolved_count;
       wire [                3:0] grp_unresolved_qubit;
 
       rqc_arm_stage #(
           .TONES     (TONES),
           .KIND      (KIND),
-          .QUBIT_BASE(QUBIT_BASE)
+          .QUBIT_BASE(QUBIT_BASE),
+          .PAYLOAD_W (LANE_PAYLOAD_W)
       ) u_arm (
           .clk                 (clk),
           .core_rst_n          (core_clear_n),
           .test_mode           (test_mode),
           .rel_valid           (rel_valid),
           .rel_payload         (rel_entry[`RQC_PAYLOAD_W-1:0]),
+          .rel_store           (rel_store),
           .rel_pos             (rel_entry[TIME_LSB+1:TIME_LSB]),
           .rel_wait            (rel_wait),
           .rel_late            (rel_late),
@@ -256,6 +281,7 @@ module rqc_timeline #(
         ) u_window (
             .clk         (clk),
             .core_rst_n  (core_clear_n),
+            .now_cycle   (now_cycle),
             .grp_class   (grp_class),
             .grp_pass    (grp_pass),
             .grp_pos     (grp_pos),
@@ -269,6 +295,9 @@ module rqc_timeline #(
             .win_first   (win_first[QUBIT_BASE+:TONES]),
             .win_mask    (win_mask[QUBIT_BASE*8+:TONES*8]),
             .win_credit  (win_credit[QUBIT_BASE+:TONES]),
+            .win_shot    (win_shot[QUBIT_BASE+:TONES]),
+            .win_time    (win_time[QUBIT_BASE*`RQC_TIME_W+:TONES*`RQC_TIME_W]),
+            .win_delay   (win_delay[QUBIT_BASE*`RQC_WIN_CYCLES_W+:TONES*`RQC_WIN_CYCLES_W]),
             .marker_valid(marker_valid[n-LANE_ACQ0]),
             .gap_pulse   (gap_event[n]),
             .gap_tone    (gap_tone)

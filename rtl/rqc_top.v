@@ -179,6 +179,9 @@ module rqc_top #(
   wire [            `RQC_NUM_QUBITS-1:0] win_first;
   wire [          `RQC_NUM_QUBITS*8-1:0] win_mask;
   wire [            `RQC_NUM_QUBITS-1:0] win_credit;
+  wire [            `RQC_NUM_QUBITS-1:0] win_shot;
+  wire [`RQC_NUM_QUBITS*`RQC_TIME_W-1:0] win_time;
+  wire [`RQC_NUM_QUBITS*`RQC_WIN_CYCLES_W-1:0] win_delay;
   wire [         `RQC_NUM_ACQ_LINES-1:0] marker_valid;
 
   // Lanes
@@ -491,6 +494,9 @@ module rqc_top #(
       .win_first       (win_first),
       .win_mask        (win_mask),
       .win_credit      (win_credit),
+      .win_shot        (win_shot),
+      .win_time        (win_time),
+      .win_delay       (win_delay),
       .marker_valid    (marker_valid),
       .lane_wake       (lane_wake),
       .lane_start      (lane_start),
@@ -630,6 +636,9 @@ module rqc_top #(
       .win_first   (win_first),
       .win_mask    (win_mask),
       .win_credit  (win_credit),
+      .win_shot    (win_shot),
+      .win_time    (win_time),
+      .win_delay   (win_delay),
       .marker_valid(marker_valid),
       .disc_cos    (disc_cos),
       .disc_sin    (disc_sin),
@@ -650,7 +659,9 @@ module rqc_top #(
       .res_first   (res_first),
       .res_mask    (res_mask),
       .res_credit  (res_credit),
+      .res_shot    (),
       .res_marker  (res_marker),
+      .res_marker_shot(),
       .busy        (lane_busy[LANE_ACQ0+:`RQC_NUM_ACQ_LINES])
   );
 

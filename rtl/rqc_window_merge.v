@@ -1,46 +1,49 @@
 `include "rqc_defs.vh"
 
-// Window present stage of one feedline, with the window gap rule
+// Window present stage of one feedline
 //
 // The arm stage lets at most one window per tone leave in a cycle, so we only
-// spread each window over its tones and register it for cycle C - 8. Each
-// tone counts down how many samples past the base of the checked cycle the
-// next window must wait, and a window that starts earlier is muted with its
-// gap flag. Every window that runs, muted or not, restarts the count.
+// spread each window over its tones and register it for cycle C - 8. The gap
+// tones, the shot parity and the queued cycle were fixed at release. A window
+// that leaves the arm stage after its entry cycle is muted, and we tell the
+// readout how many cycles after C - 8 it arrives, so that it can still report
+// at the window's own end.
 module rqc_window_merge #(
     parameter TONES = 8
 ) (
-    input  wire                                        clk,
-    input  wire                                        core_rst_n,
-    input  wire [  `RQC_ARM_DEPTH*`RQC_TL_CLASS_W-1:0] grp_class,
-    input  wire [            `RQC_ARM_DEPTH*TONES-1:0] grp_pass,
-    input  wire [                `RQC_ARM_DEPTH*2-1:0] grp_pos,
-    input  wire [`RQC_ARM_DEPTH*`RQC_TL_PAYLOAD_W-1:0] grp_payload,
-    output reg  [                           TONES-1:0] win_valid,
-    output reg  [                         TONES*2-1:0] win_pos,
-    output reg  [                        TONES*12-1:0] win_len,
-    output reg  [                        TONES*10-1:0] win_wstart,
-    output reg  [                           TONES-1:0] win_late,
-    output reg  [                           TONES-1:0] win_gap,
-    output reg  [                           TONES-1:0] win_first,
-    output reg  [                         TONES*8-1:0] win_mask,
-    output reg  [                           TONES-1:0] win_credit,
-    output reg                                         marker_valid,
-    output reg                                         gap_pulse,
-    output reg  [                                 2:0] gap_tone
+    input  wire                                              clk,
+    input  wire                                              core_rst_n,
+    input  wire [                           `RQC_TIME_W-3:0] now_cycle,
+    input  wire [        `RQC_ARM_DEPTH*`RQC_TL_CLASS_W-1:0] grp_class,
+    input  wire [                  `RQC_ARM_DEPTH*TONES-1:0] grp_pass,
+    input  wire [                      `RQC_ARM_DEPTH*2-1:0] grp_pos,
+    input  wire [`RQC_ARM_DEPTH*`RQC_TL_ACQ_PAYLOAD_W-1:0] grp_payload,
+    output reg  [                                 TONES-1:0] win_valid,
+    output reg  [                               TONES*2-1:0] win_pos,
+    output reg  [                              TONES*12-1:0] win_len,
+    output reg  [                              TONES*10-1:0] win_wstart,
+    output reg  [                                 TONES-1:0] win_late,
+    output reg  [                                 TONES-1:0] win_gap,
+    output reg  [                                 TONES-1:0] win_first,
+    output reg  [                               TONES*8-1:0] win_mask,
+    output reg  [                                 TONES-1:0] win_credit,
+    output reg  [                                 TONES-1:0] win_shot,
+    output reg  [                     TONES*`RQC_TIME_W-1:0] win_time,
+    output reg  [               TONES*`RQC_WIN_CYCLES_W-1:0] win_delay,
+    output reg                                               marker_valid,
+    output reg                                               gap_pulse,
+    output reg  [                                       2:0] gap_tone
 );
 
   localparam SLOTS = `RQC_ARM_DEPTH;
   localparam CLASS_W = `RQC_TL_CLASS_W;
-  localparam PAYLOAD_W = `RQC_TL_PAYLOAD_W;
-  localparam REMAIN_W = 13;
-  localparam [REMAIN_W-1:0] STEP = `RQC_SAMPLES;
+  localparam PAYLOAD_W = `RQC_TL_ACQ_PAYLOAD_W;
+  localparam CYCLE_W = `RQC_TIME_W - 2;
+  localparam DELAY_W = `RQC_WIN_CYCLES_W;
   localparam [11:0] LEN_MIN = `RQC_WIN_LEN_MIN;
 
-  // A window at position p of len + 1 samples frees its tones at
-  // p + len + 1 + 16 samples from the base of its cycle, which is
-  // p + len + 13 from the base of the next one.
-  localparam [REMAIN_W-1:0] RESTART_BIAS = 1 + `RQC_WINDOW_GAP - `RQC_SAMPLES;
+  // The group is registered in C - 9 for a window that left on time
+  localparam [CYCLE_W-1:0] ON_TIME_LEAD = `RQC_ENTRY_LEAD - 1;
 
   // Spread the group's windows over their tones
   reg [TONES-1:0] valid;
@@ -48,12 +51,16 @@ module rqc_window_merge #(
   reg [TONES*12-1:0] len;
   reg [TONES*10-1:0] wstart;
   reg [TONES-1:0] late;
+  reg [TONES-1:0] gap;
   reg [TONES-1:0] first;
   reg [TONES*8-1:0] mask;
   reg [TONES-1:0] credit;
+  reg [TONES-1:0] shot;
+  reg [TONES*CYCLE_W-1:0] cycle;
   reg marker;
   reg [CLASS_W-1:0] entry_class;
   reg [TONES-1:0] tones;
+  reg [TONES-1:0] gap_tones;
   reg [PAYLOAD_W-1:0] payload;
   reg [11:0] length;
   reg is_window;
@@ -78,80 +85,77 @@ module rqc_window_merge #(
     len    = {TONES * 12{1'b0}};
     wstart = {TONES * 10{1'b0}};
     late   = {TONES{1'b0}};
+    gap    = {TONES{1'b0}};
     first  = {TONES{1'b0}};
     mask   = {TONES * 8{1'b0}};
     credit = {TONES{1'b0}};
+    shot   = {TONES{1'b0}};
+    cycle  = {TONES * CYCLE_W{1'b0}};
     marker = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
       entry_class = grp_class[s*CLASS_W+:CLASS_W];
       tones       = grp_pass[s*TONES+:TONES];
       payload     = grp_payload[s*PAYLOAD_W+:PAYLOAD_W];
+      gap_tones   = payload[`RQC_TL_WIN_GAP];
       is_window   = (entry_class == `RQC_TL_CLASS_WINDOW) | (entry_class == `RQC_TL_CLASS_LATE_WIN);
       length      = payload[`RQC_EV_WIN_LEN] < LEN_MIN ? LEN_MIN : payload[`RQC_EV_WIN_LEN];
       marker      = marker | (entry_class == `RQC_TL_CLASS_MARKER);
       for (t = 0; t < TONES; t = t + 1) begin
         if (is_window && tones[t]) begin
-          valid[t]         = 1'b1;
-          pos[t*2+:2]      = grp_pos[s*2+:2];
-          len[t*12+:12]    = length;
-          wstart[t*10+:10] = payload[`RQC_EV_WIN_WSTART];
-          late[t]          = entry_class == `RQC_TL_CLASS_LATE_WIN;
-          first[t]         = (tones & below(t)) == {TONES{1'b0}};
-          mask[t*8+:8]     = tones;
-          credit[t]        = payload[`RQC_EV_WIN_CREDIT];
+          valid[t]                  = 1'b1;
+          pos[t*2+:2]               = grp_pos[s*2+:2];
+          len[t*12+:12]             = length;
+          wstart[t*10+:10]          = payload[`RQC_EV_WIN_WSTART];
+          late[t]                   = entry_class == `RQC_TL_CLASS_LATE_WIN;
+          gap[t]                    = gap_tones[t];
+          first[t]                  = (tones & below(t)) == {TONES{1'b0}};
+          mask[t*8+:8]              = tones;
+          credit[t]                 = payload[`RQC_EV_WIN_CREDIT];
+          shot[t]                   = payload[`RQC_TL_WIN_SHOT];
+          cycle[t*CYCLE_W+:CYCLE_W] = payload[`RQC_TL_WIN_CYCLE];
         end
       end
     end
   end
 
-  // Gap rule
-  reg  [REMAIN_W-1:0] remain_reg [0:TONES-1];
-  reg  [REMAIN_W-1:0] remain_next[0:TONES-1];
-  reg  [   TONES-1:0] gap;
+  // Cycles after C - 8 at which each window arrives, saturated
+  reg [CYCLE_W-1:0] behind;
+  reg [TONES*DELAY_W-1:0] delay;
+
   always @(*) begin
     for (t = 0; t < TONES; t = t + 1) begin
-      gap[t] = valid[t] & ({{(REMAIN_W - 2) {1'b0}}, pos[t*2+:2]} < remain_reg[t]);
-      if (valid[t]) begin
-        remain_next[t] = {{(REMAIN_W - 2) {1'b0}}, pos[t*2+:2]} +
-                         {1'b0, len[t*12+:12]} + RESTART_BIAS;
-      end else if (remain_reg[t] > STEP) begin
-        remain_next[t] = remain_reg[t] - STEP;
-      end else begin
-        remain_next[t] = {REMAIN_W{1'b0}};
-      end
+      behind = now_cycle + ON_TIME_LEAD - cycle[t*CYCLE_W+:CYCLE_W];
+      delay[t*DELAY_W+:DELAY_W] = (behind >= {{(CYCLE_W - DELAY_W) {1'b0}}, {DELAY_W{1'b1}}}) ?
+          {DELAY_W{1'b1}} : behind[DELAY_W-1:0];
     end
   end
 
   // First gap-muted tone, for the error info
+  reg [TONES-1:0] gap_valid;
   reg [2:0] first_gap;
+
   always @(*) begin
+    gap_valid = valid & gap;
     first_gap = 3'd0;
     for (t = TONES - 1; t >= 0; t = t - 1) begin
-      if (gap[t]) begin
+      if (gap_valid[t]) begin
         first_gap = t[2:0];
       end
     end
   end
 
-  integer k;
   always @(posedge clk) begin
     if (!core_rst_n) begin
-      for (k = 0; k < TONES; k = k + 1) begin
-        remain_reg[k] <= {REMAIN_W{1'b0}};
-      end
       win_valid    <= {TONES{1'b0}};
       win_gap      <= {TONES{1'b0}};
       marker_valid <= 1'b0;
       gap_pulse    <= 1'b0;
       gap_tone     <= 3'd0;
     end else begin
-      for (k = 0; k < TONES; k = k + 1) begin
-        remain_reg[k] <= remain_next[k];
-      end
       win_valid    <= valid;
-      win_gap      <= gap;
+      win_gap      <= gap_valid;
       marker_valid <= marker;
-      gap_pulse    <= |gap;
+      gap_pulse    <= |gap_valid;
       gap_tone     <= first_gap;
     end
   end
@@ -166,6 +170,11 @@ module rqc_window_merge #(
       win_first  <= first;
       win_mask   <= mask;
       win_credit <= credit;
+      win_shot   <= shot;
+      win_delay  <= delay;
+      for (t = 0; t < TONES; t = t + 1) begin
+        win_time[t*`RQC_TIME_W+:`RQC_TIME_W] <= {cycle[t*CYCLE_W+:CYCLE_W], pos[t*2+:2]};
+      end
     end
   end
 

@@ -1,6 +1,7 @@
 // Concurrent twins of the gate proof's properties for one arm stage
 module rqc_arm_gate_twin #(
-    parameter int TONES = 4
+    parameter int TONES     = 4,
+    parameter int PAYLOAD_W = 51
 ) (
     input logic               clk,
     input logic               core_rst_n,
@@ -12,7 +13,7 @@ module rqc_arm_gate_twin #(
     input logic [       23:0] grp_class,
     input logic [8*TONES-1:0] grp_pass,
     input logic [       15:0] grp_pos,
-    input logic [      407:0] grp_payload,
+    input logic [8*PAYLOAD_W-1:0] grp_payload,
     input logic [        3:0] grp_unresolved_count,
     input logic [        3:0] grp_unresolved_qubit,
     input logic               slots_en,
@@ -45,7 +46,7 @@ module rqc_arm_gate_twin #(
     end
   end
 
-  wire [455:0] group = {
+  wire [48+8*TONES+8*PAYLOAD_W-1:0] group = {
     grp_class, grp_pass, grp_pos, grp_payload, grp_unresolved_count, grp_unresolved_qubit
   };
 
@@ -84,7 +85,8 @@ module rqc_arm_gate_twin #(
 endmodule
 
 bind rqc_arm_stage rqc_arm_gate_twin #(
-    .TONES(TONES)
+    .TONES    (TONES),
+    .PAYLOAD_W(PAYLOAD_W)
 ) u_arm_gate_twin (
     .clk(clk),
     .core_rst_n(core_rst_n),

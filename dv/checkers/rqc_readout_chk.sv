@@ -187,6 +187,8 @@ module rqc_feedline_chk #(
     input logic             clk,
     input logic             core_rst_n,
     input logic [TONES-1:0] muted_overflow,
+    input logic [TONES-1:0] muted_clear,
+    input logic [TONES-1:0] tone_load,
     input logic [TONES-1:0] tone_busy,
     input logic             muted_any,
     input logic [      2:0] group_used,
@@ -207,6 +209,10 @@ module rqc_feedline_chk #(
   // Every muted window finds a slot
   a_muted_room :
   assert property (disable iff (!core_rst_n) muted_overflow == 0);
+
+  // A running window never reports while an older muted one of its tone waits
+  a_muted_order :
+  assert property (disable iff (!core_rst_n) (tone_load & muted_clear) == 0);
 
   // Busy holds while anything is in flight, so the lane clock never stops a
   // window, a muted slot, a pending marker or a result register. Host reads
@@ -279,6 +285,8 @@ bind rqc_feedline rqc_feedline_chk #(
     .clk           (clk),
     .core_rst_n    (core_rst_n),
     .muted_overflow(muted_overflow),
+    .muted_clear   (muted_clear),
+    .tone_load     (tone_load),
     .tone_busy     (tone_busy),
     .muted_any     (muted_any),
     .group_used    (group_used),

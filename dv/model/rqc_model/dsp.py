@@ -404,7 +404,12 @@ def discriminate(acc_i, acc_q, rot_cos, rot_sin, threshold):
 
 @dataclass
 class WindowEvent:
-    """One tone's window as presented by the timeline."""
+    """One tone's window as presented by the timeline.
+
+    ``time`` is the queued time (None: the window is on time, so it is taken
+    from the timebase), ``delay`` the cycles after C - 8 at which the window
+    reaches the lane, and ``shot`` its shot parity.
+    """
     pos: int
     len_m1: int
     wstart: int
@@ -413,10 +418,17 @@ class WindowEvent:
     first: bool = True
     mask: int = 1
     credit: bool = True
+    time: int = None
+    delay: int = 0
+    shot: int = 0
 
     @property
     def length(self):
         return max(self.len_m1, 31) + 1
+
+    @property
+    def muted(self):
+        return bool(self.late or self.gap)
 
 
 @dataclass
@@ -432,6 +444,7 @@ class Result:
     mask: int
     credit: bool
     r: int = 0
+    shot: int = 0
 
 
 @dataclass
@@ -443,16 +456,13 @@ class _Window:
     acc_i: int = 0
     acc_q: int = 0
 
-    @property
-    def muted(self):
-        return self.event.late or self.event.gap
-
 
 @dataclass
 class Marker:
     """A shot marker: presented in one cycle, due no earlier than the last result of the windows before it."""
     presented: int
     not_before: int
+    shot: int = 0
 
 
 class Feedline:
@@ -461,7 +471,10 @@ class Feedline:
     step() takes the ADC samples, readout-drive accumulators and frequencies
     and timebase of the current cycle, plus the window and marker inputs
     presented this cycle, and returns the results due in the current cycle.
-    A window presented in E starts in ADC cycle E + 8 and reports in W + 9.
+    A running window presented in E starts in ADC cycle E + 8 and reports in
+    W + 9. A muted window takes no samples and reports in the latest of its
+    own W + 9 (W from its queued time), the second cycle after it is
+    presented, and the cycle after the previous window of its tone reports.
     """
 
     def __init__(self, tones=8, weights=None, rot_cos=None, rot_sin=None, threshold=None):
@@ -479,32 +492,53 @@ class Feedline:
         self._results = {}
         self.markers = []
         self._last_result_cycle = -1
+        self._last_report = [-1] * self.tones
+        self._shot = 0
+        self.order_faults = []
 
     def step(self, adc, acc, freq, timebase, windows=None, marker=False, core_reset=False):
         """adc is four (I, Q) pairs; windows maps a tone of the feedline to a window event.
 
         A window event is anything with pos, len_m1, wstart, late, gap, first,
-        mask, credit and length, such as WindowEvent or the timeline's
-        WindowInput. acc and freq are the readout-drive accumulators and
-        frequency words of the feedline's tones in this cycle. With core_reset
-        the results due in this cycle still leave, then every window in
-        flight is dropped without a result.
+        mask, credit, length, time, delay and shot, such as WindowEvent or the
+        timeline's WindowInput. acc and freq are the readout-drive
+        accumulators and frequency words of the feedline's tones in this
+        cycle. With core_reset the results due in this cycle still leave,
+        then every window in flight is dropped without a result.
         """
         if core_reset:
             windows = None
             marker = False
         cycle = self.cycle
+        running = {}
+        for tone, event in sorted((windows or {}).items()):
+            queued = event.time
+            if queued is None:
+                queued = (timebase & ~3) + 4 * (LANE_LEAD - event.delay) + event.pos
+            own = cycle + LANE_LEAD - event.delay + ((event.pos + event.length - 1) >> 2) + RESULT_DELAY
+            if event.late or event.gap:
+                report = max(own, cycle + 2, self._last_report[tone] + 1)
+                self._results.setdefault(report, []).append(
+                    Result(tone, 0, bool(event.late), bool(event.gap), 0, 0, queued, bool(event.first),
+                           event.mask, bool(event.credit), 0, event.shot))
+            else:
+                report = own
+                if report <= self._last_report[tone]:
+                    self.order_faults.append((cycle, tone))
+                running[tone] = event
+            self._last_report[tone] = report
+            self._last_result_cycle = max(self._last_result_cycle, report)
+        markers = (int(marker), max(self._last_result_cycle, cycle + 1), cycle)
+
         due = self._pending[0]
-        self._pending.append((dict(windows or {}), marker, cycle))
+        self._pending.append((running, markers))
         if due is not None:
-            due_windows, due_marker, presented = due
+            due_windows, (count, not_before, presented) = due
             for tone, event in sorted(due_windows.items()):
-                window = _Window(event, (timebase & ~3) + event.pos, cycle)
-                self.active[tone].append(window)
-                last = cycle + ((event.pos + event.length - 1) >> 2)
-                self._last_result_cycle = max(self._last_result_cycle, last + RESULT_DELAY)
-            for _ in range(int(due_marker)):
-                self.markers.append(Marker(presented, max(self._last_result_cycle, presented + 1)))
+                self.active[tone].append(_Window(event, (timebase & ~3) + event.pos, cycle))
+            for _ in range(count):
+                self.markers.append(Marker(presented, not_before, self._shot))
+                self._shot ^= 1
 
         for tone in range(self.tones):
             for window in self.active[tone]:
@@ -514,18 +548,16 @@ class Feedline:
                     n = (cycle - window.start_cycle) * SAMPLES + k - window.event.pos
                     if n < 0 or n >= window.event.length:
                         continue
-                    if not window.muted:
-                        m = min(window.event.wstart + n, WEIGHT_SAMPLES - 1)
-                        weight_i, weight_q = self.weights[tone][m]
-                        sin, cos = sincos(acc[tone] + k * freq[tone])
-                        k_i, k_q = kernel(weight_i, weight_q, sin, cos)
-                        x_i, x_q = adc[k]
-                        sum_i += x_i * k_i - x_q * k_q
-                        sum_q += x_i * k_q + x_q * k_i
+                    m = min(window.event.wstart + n, WEIGHT_SAMPLES - 1)
+                    weight_i, weight_q = self.weights[tone][m]
+                    sin, cos = sincos(acc[tone] + k * freq[tone])
+                    k_i, k_q = kernel(weight_i, weight_q, sin, cos)
+                    x_i, x_q = adc[k]
+                    sum_i += x_i * k_i - x_q * k_q
+                    sum_q += x_i * k_q + x_q * k_i
                     window.n = n + 1
-                if not window.muted:
-                    window.acc_i = signed(window.acc_i + (sum_i >> 9), ACC_W)
-                    window.acc_q = signed(window.acc_q + (sum_q >> 9), ACC_W)
+                window.acc_i = signed(window.acc_i + (sum_i >> 9), ACC_W)
+                window.acc_q = signed(window.acc_q + (sum_q >> 9), ACC_W)
             for window in [w for w in self.active[tone] if w.n >= w.event.length]:
                 self.active[tone].remove(window)
                 self._results.setdefault(cycle + RESULT_DELAY, []).append(
@@ -537,22 +569,21 @@ class Feedline:
             self._pending = deque([None] * LANE_LEAD, maxlen=LANE_LEAD)
             self.active = [[] for _ in range(self.tones)]
             self._results = {}
+            self._last_report = [-1] * self.tones
+            self._shot = 0
         return results
 
     def _finish(self, tone, window):
         event = window.event
-        if window.muted:
-            return Result(tone, 0, event.late, event.gap, 0, 0, window.time, event.first,
-                          event.mask, event.credit, 0)
         r, bit = discriminate(window.acc_i, window.acc_q, self.rot_cos[tone],
                               self.rot_sin[tone], self.threshold[tone])
         return Result(tone, bit, False, False, window.acc_i, window.acc_q, window.time,
-                      event.first, event.mask, event.credit, r)
+                      event.first, event.mask, event.credit, r, event.shot)
 
     @property
     def busy(self):
         return any(self.active) or bool(self._results) or any(
-            p is not None and (p[0] or p[1]) for p in self._pending)
+            p is not None and (p[0] or p[1][0]) for p in self._pending)
 
 
 # Memory images

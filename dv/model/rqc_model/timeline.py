@@ -29,6 +29,7 @@ WINDOW_GAP = 16
 QUEUE_DEPTH = 32
 ARM_DEPTH = 8
 MIN_WINDOW = 32
+DELAY_MAX = (1 << 11) - 1
 
 
 @dataclass
@@ -55,6 +56,8 @@ class WindowInput:
     credit: int
     time: int
     line: int
+    shot: int = 0
+    delay: int = 0
 
     @property
     def length(self):
@@ -100,6 +103,8 @@ class _Armed:
     release: int
     leave: int
     late: bool
+    gap: int = 0
+    shot: int = 0
 
 
 class Timeline:
@@ -123,7 +128,8 @@ class Timeline:
         self.queues = [deque() for _ in range(NUM_LANES)]
         self.arm = [[] for _ in range(NUM_LANES)]
         self.last_time = [None] * NUM_LANES
-        self.window_end = [None] * NUM_QUBITS
+        self.window_limit = [0] * NUM_QUBITS
+        self.shot_parity = [0, 0]
         self.pending = {}
         self.late_count = [0] * NUM_LANES
         self.unresolved_count = [0] * NUM_LANES
@@ -192,7 +198,26 @@ class Timeline:
         if event.type == EV_MARKER and self.arm[lane]:
             # A marker never passes an event queued before it, even one with a later time
             leave = max(leave, max(item.leave for item in self.arm[lane]))
-        self.arm[lane].append(_Armed(event, cycle, leave, late))
+        gap = 0
+        shot = 0
+        if lane >= LANE_ACQ0:
+            line = lane - LANE_ACQ0
+            shot = self.shot_parity[line]
+            if event.type == EV_MARKER:
+                self.shot_parity[line] ^= 1
+            elif event.type == EV_WINDOW:
+                # A window never overtakes an older window of one of its tones
+                for item in self.arm[lane]:
+                    if item.event.type == EV_WINDOW and item.event.tones & event.tones:
+                        leave = max(leave, item.leave + 1)
+                # Gap rule on queued times, in queue order
+                length = max(event.win_len, MIN_WINDOW - 1) + 1
+                for tone in mask_bits(event.tones):
+                    qubit = 8 * line + tone
+                    if event.time < self.window_limit[qubit]:
+                        gap |= 1 << tone
+                    self.window_limit[qubit] = max(self.window_limit[qubit], event.time + length + WINDOW_GAP)
+        self.arm[lane].append(_Armed(event, cycle, leave, late, gap, shot))
         self.released.append((cycle, event, late))
         if late:
             self.late_count[lane] += 1
@@ -264,16 +289,13 @@ class Timeline:
         line = lane - LANE_ACQ0
         length = max(event.win_len, MIN_WINDOW - 1) + 1
         first = mask_bits(event.tones)[0] if event.tones else 0
-        # A late window that leaves after its entry cycle starts that much later,
-        # and its gap, result and record go by the sample it starts at
-        start = 4 * (cycle + ENTRY_LEAD) + event.position
+        # Cycles after C - 8 at which the window reaches the lane
+        delay = min(cycle + ENTRY_LEAD - event.cycle, DELAY_MAX)
         for tone in mask_bits(event.tones):
             qubit = 8 * line + tone
-            previous = self.window_end[qubit]
-            gap = previous is not None and start - (previous + 1) < WINDOW_GAP
+            gap = item.gap >> tone & 1
             if gap:
                 self.reports.append(Report("WINDOW_GAP", cycle, lane, qubit, event.time))
-            self.window_end[qubit] = start + length - 1
             inputs.windows[qubit] = WindowInput(
                 pos=event.position,
                 len_m1=length - 1,
@@ -283,7 +305,9 @@ class Timeline:
                 first=int(tone == first),
                 mask=event.tones,
                 credit=event.win_credit,
-                time=start,
+                time=event.time,
                 line=line,
+                shot=item.shot,
+                delay=delay,
             )
 

@@ -421,7 +421,8 @@ class TopModel:
                 if window.line != line:
                     continue
                 windows[qubit - 8 * line] = dsp.WindowEvent(
-                    window.pos, window.len_m1, window.wstart, bool(window.late), bool(window.gap), bool(window.first), window.mask, bool(window.credit)
+                    window.pos, window.len_m1, window.wstart, bool(window.late), bool(window.gap), bool(window.first), window.mask, bool(window.credit),
+                    window.time, window.delay, window.shot
                 )
                 self.window_queue[qubit].append((window, self.window_shots[qubit].popleft()))
                 if window.first:

@@ -18,6 +18,9 @@ module rqc_readout_tb (
     input  wire [                  `RQC_NUM_QUBITS-1:0] win_first,
     input  wire [                `RQC_NUM_QUBITS*8-1:0] win_mask,
     input  wire [                  `RQC_NUM_QUBITS-1:0] win_credit,
+    input  wire [                  `RQC_NUM_QUBITS-1:0] win_shot,
+    input  wire [      `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] win_time,
+    input  wire [`RQC_NUM_QUBITS*`RQC_WIN_CYCLES_W-1:0] win_delay,
     input  wire [               `RQC_NUM_ACQ_LINES-1:0] marker_valid,
     input  wire [      `RQC_NUM_QUBITS*`RQC_DISC_W-1:0] disc_cos,
     input  wire [      `RQC_NUM_QUBITS*`RQC_DISC_W-1:0] disc_sin,
@@ -38,7 +41,9 @@ module rqc_readout_tb (
     output wire [                  `RQC_NUM_QUBITS-1:0] res_first,
     output wire [                `RQC_NUM_QUBITS*8-1:0] res_mask,
     output wire [                  `RQC_NUM_QUBITS-1:0] res_credit,
+    output wire [                  `RQC_NUM_QUBITS-1:0] res_shot,
     output wire [               `RQC_NUM_ACQ_LINES-1:0] res_marker,
+    output wire [               `RQC_NUM_ACQ_LINES-1:0] res_marker_shot,
     output wire [               `RQC_NUM_ACQ_LINES-1:0] busy
 );
 
@@ -73,6 +78,9 @@ module rqc_readout_tb (
       .win_first   (win_first),
       .win_mask    (win_mask),
       .win_credit  (win_credit),
+      .win_shot    (win_shot),
+      .win_time    (win_time),
+      .win_delay   (win_delay),
       .marker_valid(marker_valid),
       .disc_cos    (disc_cos),
       .disc_sin    (disc_sin),
@@ -93,7 +101,9 @@ module rqc_readout_tb (
       .res_first   (res_first),
       .res_mask    (res_mask),
       .res_credit  (res_credit),
+      .res_shot    (res_shot),
       .res_marker  (res_marker),
+      .res_marker_shot(res_marker_shot),
       .busy        (busy)
   );
 

@@ -32,6 +32,9 @@ WINDOW_FIELDS = (
     ("win_first", 1, "first"),
     ("win_mask", 8, "mask"),
     ("win_credit", 1, "credit"),
+    ("win_shot", 1, "shot"),
+    ("win_time", 48, "time"),
+    ("win_delay", 11, "delay"),
 )
 
 
@@ -142,6 +145,9 @@ class ReadoutBench:
         dut.ro_acc.value = pack(acc, 32)
         dut.adc_data.value = sum(device.pack_adc_word(adc[line]) << (96 * line) for line in range(LINES))
         self.write("marker_valid", sum(1 << line for line in markers))
+        for event in windows.values():
+            if event.time is None:
+                event.time = timebase + 4 * (dsp.LANE_LEAD - event.delay) + event.pos
         self.drive_windows(windows)
         self.drive_lmem(lmem)
         for q, event in ({} if core_reset else windows).items():
@@ -208,10 +214,10 @@ class ReadoutBench:
         """Outputs of the current cycle, read before its inputs change (every output is registered)."""
         dut = self.dut
         values = {name: int(getattr(dut, name).value) for name in ("lmem_rdata", "res_marker", "busy",
-                                                                 "res_valid")}
+                                                                 "res_valid", "res_marker_shot")}
         if values["res_valid"]:
             for name in ("res_bit", "res_late", "res_gap", "res_i", "res_q", "res_time", "res_first",
-                         "res_mask", "res_credit"):
+                         "res_mask", "res_credit", "res_shot"):
                 values[name] = int(getattr(dut, name).value)
         return values
 
@@ -222,7 +228,7 @@ class ReadoutBench:
                       f"seen {rdata:#x}")
         for line in range(LINES):
             if seen_values["res_marker"] >> line & 1:
-                self.seen_markers.append((line, self.cycle))
+                self.seen_markers.append((line, self.cycle, seen_values["res_marker_shot"] >> line & 1))
         for line in range(LINES):
             if self.cycle in self.busy_needed[line] and not seen_values["busy"] >> line & 1:
                 self.fail(f"cycle {self.cycle} busy[{line}] low while a window of the line is in flight")
@@ -240,13 +246,14 @@ class ReadoutBench:
                     field(buses["res_gap"], 1, q), field(buses["res_i"], 32, q, True),
                     field(buses["res_q"], 32, q, True), field(buses["res_time"], 48, q),
                     field(buses["res_first"], 1, q), field(buses["res_mask"], 8, q),
-                    field(buses["res_credit"], 1, q))
+                    field(buses["res_credit"], 1, q), field(buses["res_shot"], 1, q))
             want = (result.bit, int(result.late), int(result.gap), result.acc_i, result.acc_q,
-                    result.time & ((1 << 48) - 1), int(result.first), result.mask, int(result.credit))
+                    result.time & ((1 << 48) - 1), int(result.first), result.mask, int(result.credit),
+                    int(result.shot))
             self.results.append((self.cycle, q, result, seen))
             if seen != want:
                 self.fail(f"cycle {self.cycle} tone {q} result (bit, late, gap, I, Q, time, first, mask, "
-                          f"credit) expected {want} seen {seen}")
+                          f"credit, shot) expected {want} seen {seen}")
 
     def check_markers(self):
         self.markers = [(line, m) for line in range(LINES) for m in self.lines[line].markers]
@@ -256,11 +263,18 @@ class ReadoutBench:
                      + MARKER_LIMIT]
             if match:
                 seen.remove(match[0])
+                if match[0][2] != marker.shot:
+                    self.fail(f"line {line} marker in cycle {match[0][1]} closes shot parity "
+                              f"{match[0][2]}, the model says {marker.shot}")
             else:
                 self.fail(f"line {line} marker presented in cycle {marker.presented} not seen from cycle "
                           f"{marker.not_before} to {marker.not_before + MARKER_LIMIT}")
-        for line, cycle in seen:
+        for line, cycle, _ in seen:
             self.fail(f"line {line} res_marker in cycle {cycle} without a marker in order")
+        for line, model in enumerate(self.lines):
+            for cycle, tone in model.order_faults:
+                self.fail(f"line {line} tone {tone}: the window presented in cycle {cycle} would report "
+                          f"before an earlier one, which the stimulus must not do")
 
     def finish(self, what):
         self.check_markers()
@@ -452,6 +466,128 @@ async def core_reset_mid_window(dut):
     await bench.run(after, 200 + 1100)
     dut._log.info("%d windows in flight at the core reset", in_flight)
     bench.finish("core reset")
+
+
+def window_at(bench, cycle, event):
+    """Fill in the queued time of a window that reaches the lane in ``cycle``, delay cycles late."""
+    event.time = bench.timebase0 + 4 * (cycle + dsp.LANE_LEAD - event.delay) + event.pos
+    return event
+
+
+class ToneOrder:
+    """Windows per tone as the timeline would present them: in line order, with the gap limit kept."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.schedule = {}
+        self.presented = [[] for _ in range(QUBITS)]
+        self.limit = [0] * QUBITS
+
+    def add(self, offset, q, event):
+        """Present ``event`` on tone q in cycle offset; its time must already be set."""
+        self.schedule.setdefault(offset, ({}, ()))[0][q] = event
+        self.presented[q].append(event)
+        self.limit[q] = max(self.limit[q], event.time + event.length + WINDOW_GAP)
+
+    def first_clear(self, q, delay, pos, not_before):
+        """First offset, from not_before, at which a window with this delay and position clears the gap."""
+        base = self.bench.timebase0 + 4 * (self.bench.cycle + dsp.LANE_LEAD - delay) + pos
+        return max(not_before, -((base - self.limit[q]) // 4))
+
+    def check(self):
+        reported = [[] for _ in range(QUBITS)]
+        for _, q, result, _ in self.bench.results:
+            reported[q].append(result.time)
+        for q in range(QUBITS):
+            want = [event.time for event in self.presented[q]]
+            if reported[q] != want:
+                self.bench.fail(f"tone {q} results in order {reported[q]}, windows in order {want}")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def late_windows_in_order(dut):
+    """Late windows of several lengths, then on-time ones, on every tone: results keep window order.
+
+    Each tone runs a long window. Behind it come a window late by order, a
+    window long past its time and a late window that can still keep its own
+    end, all three gap-muted, then an on-time window right at the gap limit,
+    a late window clear of the gap that is still muted, and an on-time window.
+    """
+    bench = await random_bench(dut, 27)
+    order = ToneOrder(bench)
+    start = bench.cycle
+    for q in range(QUBITS):
+        pos = q % 4
+        offset = 2 * q
+        order.add(offset, q, window_at(bench, start + offset,
+                                       bench.random_window(pos, length=(64, 400, 1024)[q % 3])))
+        for when, delay, length in ((offset + 1, 3, 32 + 8 * q), (offset + 2, 0, 128),
+                                    (offset + 3, 2047, 100 + q)):
+            event = bench.random_window((pos + when) % 4, length=length, late=True, gap=True)
+            event.delay = delay
+            window_at(bench, start + when, event)
+            if delay == 2047:
+                event.time -= 4 * 5000
+            order.add(when, q, event)
+        on_time = bench.random_window(0, length=48)
+        after = order.first_clear(q, 0, 3, offset + 4)
+        on_time.pos = order.limit[q] - (bench.timebase0 + 4 * (start + after + dsp.LANE_LEAD))
+        if on_time.pos < 0 or on_time.pos > 3:
+            on_time.pos = 0
+        order.add(after, q, window_at(bench, start + after, on_time))
+        late = bench.random_window(1, length=32 + 4 * q, late=True)
+        late.delay = 6
+        tail = order.first_clear(q, 6, 1, after + 1)
+        order.add(tail, q, window_at(bench, start + tail, late))
+        last = order.first_clear(q, 0, 2, tail + 1)
+        order.add(last, q, window_at(bench, start + last, bench.random_window(2, length=64)))
+    await bench.run(order.schedule, max(order.schedule) + 1100)
+    order.check()
+    windows = sum(len(events) for events in order.presented)
+    if len(bench.results) != windows:
+        bench.fail(f"{len(bench.results)} results for {windows} windows")
+    bench.finish("late windows in order")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def marker_shot_sweep(dut):
+    """A marker swept across window reports: every report and marker carries its shot parity.
+
+    A 200-sample window on tone 0 holds each marker back. A short window on
+    tone 1, queued before or after the marker, reports before it, in the same
+    cycle or after it as the sweep goes on. Each window carries the parity of
+    its place in line, and each marker that of the shot it closes.
+    """
+    bench = await random_bench(dut, 28)
+    schedule = {}
+    parity = [0] * LINES
+    offsets = range(-10, 26)
+    for step, offset in enumerate(offsets):
+        base = 100 * step
+        marker_at = base + 20
+        for line in range(LINES):
+            q0 = TONES * line
+            holder = bench.random_window(line, length=200)
+            holder.shot = parity[line]
+            schedule.setdefault(base, ({}, ()))[0][q0] = holder
+            entry = schedule.setdefault(marker_at, ({}, ()))
+            schedule[marker_at] = (entry[0], tuple(sorted(set(entry[1]) | {line})))
+            short = bench.random_window(step % 4, length=32)
+            short.shot = parity[line] ^ int(offset >= 0)
+            schedule.setdefault(marker_at + offset, ({}, ()))[0][q0 + 1] = short
+            parity[line] ^= 1
+    await bench.run(schedule, 100 * len(offsets) + 80)
+    if len(bench.results) != 2 * LINES * len(offsets):
+        bench.fail(f"{len(bench.results)} results for {2 * LINES * len(offsets)} windows")
+    crossed = 0
+    reported = {(q, result.time): cycle for cycle, q, result, _ in bench.results}
+    for line, cycle, _ in bench.seen_markers:
+        crossed += any(q % TONES == 1 and q // TONES == line and cycle - 5 <= when <= cycle
+                       for (q, _), when in reported.items())
+    dut._log.info("%d markers met a short window's report within five cycles", crossed)
+    if crossed == 0:
+        bench.fail("no short window reported near its marker, the sweep missed the crossing")
+    bench.finish("marker shot sweep")
 
 
 def device_responses(rng):

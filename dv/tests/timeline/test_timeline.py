@@ -604,3 +604,78 @@ async def test_gates_follow_entries(dut):
     open_slots = [cycle for cycle in cycles if seen[cycle][1]]
     assert open_storage == list(range(write, target - 20 + 1)), f"queue gate open in {open_storage}"
     assert open_slots == list(range(target - 20, target - 9 + 1)), f"slot gate open in {open_slots}"
+
+
+def presented_windows(env, qubit):
+    """Windows shown to one readout tone, in the order of their cycles."""
+    return [(cycle, inputs.windows[qubit]) for cycle, inputs in sorted(env.presented.items())
+            if qubit in inputs.windows]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_late_windows_keep_order(dut):
+    """Late windows of several lengths never overtake, gap-mute or delay the on-time ones.
+
+    The gap rule goes by queued times and lengths alone, a window never leaves
+    the arm stage ahead of an older one of its tone, and every window carries
+    its queued time and how many cycles after C - 8 it reaches the lane.
+    """
+    env = await new_env(dut, seed=7)
+    await env.run(20)
+    now = env.cycle
+    long_time = 4 * (now + 40)
+    on_time = long_time + 1024 + 16
+    # Tone 0: a long window, then one late by order and one late by time
+    # inside it, then an on-time window right at its gap limit
+    env.queue(window(0, long_time, 0b1, 1023))
+    env.queue(window(0, 4 * (now + 10), 0b1, 63))
+    env.queue(window(0, 4 * (now + 33) + 1, 0b1, 199))
+    env.queue(window(0, on_time, 0b1, 31))
+    # Tone 1: a window long past its time, then an on-time one after it
+    env.queue(window(0, 4 * (now + 25), 0b10, 400))
+    env.queue(window(0, 4 * (now + 302), 0b10, 63))
+    # Tone 2: a late 2,000-sample window whose end is still ahead, then an
+    # on-time window after its gap limit
+    late_long = 4 * (now + 290) + 2
+    env.queue(window(0, late_long, 0b100, 1999))
+    env.queue(window(0, late_long + 2000 + 16, 0b100, 31))
+    await env.drain()
+    env.check_clean()
+
+    tone0 = presented_windows(env, 0)
+    assert [item.time for _, item in tone0] == [long_time, 4 * (now + 10), 4 * (now + 33) + 1, on_time]
+    assert [(item.late, item.gap) for _, item in tone0] == [(0, 0), (1, 1), (1, 1), (0, 0)]
+    assert tone0[0][1].delay == 0 and tone0[3][1].delay == 0
+    assert tone0[1][0] > tone0[0][0] and tone0[2][0] > tone0[1][0]
+    tone1 = presented_windows(env, 1)
+    assert [(item.late, item.gap) for _, item in tone1] == [(1, 0), (0, 0)]
+    assert tone1[0][1].delay == tone1[0][0] + 8 - (now + 25)
+    tone2 = presented_windows(env, 2)
+    assert [(item.late, item.gap) for _, item in tone2] == [(1, 0), (0, 0)]
+    assert [item.time for _, item in tone2] == [late_long, late_long + 2016]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_marker_shot_sweep(dut):
+    """A marker swept across the windows around it: each window gets the shot of its place in line.
+
+    Windows queued before the marker carry its shot parity, windows queued
+    after it the next one, whichever of them reaches the lane first.
+    """
+    env = await new_env(dut, seed=8)
+    await env.run(20)
+    now = env.cycle
+    expected = []
+    parity = 0
+    for step, offset in enumerate(range(-6, 7)):
+        base = 4 * (now + 60 + 24 * step)
+        env.queue(window(1, base + 1, 0b1, 63))
+        env.queue(marker(1, base + 4 * offset))
+        env.queue(window(1, base + 2 + 4 * max(offset, 0), 0b10, 31))
+        expected.append((base + 1, parity))
+        parity ^= 1
+        expected.append((base + 2 + 4 * max(offset, 0), parity))
+    await env.drain()
+    env.check_clean()
+    seen = sorted((item.time, item.shot) for qubit in (8, 9) for _, item in presented_windows(env, qubit))
+    assert seen == sorted(expected), f"window shots {seen}, expected {sorted(expected)}"

@@ -182,7 +182,7 @@ class TimelineEnv:
             "tone_pulse_flat", "tone_phase_valid", "tone_phase_inc", "flux_pulse_valid", "flux_pulse_pos",
             "flux_pulse_start", "flux_pulse_len", "flux_pulse_amp", "flux_pulse_flat", "win_valid", "win_pos",
             "win_len", "win_wstart", "win_late", "win_gap", "win_first", "win_mask", "win_credit",
-            "marker_valid")}
+            "win_shot", "win_time", "win_delay", "marker_valid")}
         base = 4 * (cycle + LANE_LEAD)
         for tone in range(NUM_TONES):
             if value["tone_pulse_valid"] >> tone & 1:
@@ -208,7 +208,8 @@ class TimelineEnv:
                     wstart=field(value["win_wstart"], 10 * qubit, 10), late=field(value["win_late"], qubit, 1),
                     gap=field(value["win_gap"], qubit, 1), first=field(value["win_first"], qubit, 1),
                     mask=field(value["win_mask"], 8 * qubit, 8), credit=field(value["win_credit"], qubit, 1),
-                    time=base + pos, line=qubit // 8)
+                    time=field(value["win_time"], 48 * qubit, 48), line=qubit // 8,
+                    shot=field(value["win_shot"], qubit, 1), delay=field(value["win_delay"], 11 * qubit, 11))
         for line in range(2):
             if value["marker_valid"] >> line & 1:
                 seen.markers.add(line)
@@ -241,7 +242,8 @@ class TimelineEnv:
             return (item.pos, item.start, item.length, item.amp, item.flat)
 
         def window(item):
-            return (item.pos, item.len_m1, item.wstart, item.late, item.gap, item.first, item.mask, item.credit)
+            return (item.pos, item.len_m1, item.wstart, item.late, item.gap, item.first, item.mask, item.credit,
+                    item.time, item.shot, item.delay)
 
         return (
             {tone: pulse(item) for tone, item in inputs.tone_pulse.items()},

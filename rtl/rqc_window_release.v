@@ -1,0 +1,71 @@
+`include "rqc_defs.vh"
+
+// Window gap rule and shot parity of one acquisition queue, at release
+//
+// The queue releases in line order, so this is where we judge each window
+// against the queued times and lengths of every earlier window of its tones
+// and where a shot marker flips the feedline's shot parity. Both go into the
+// arm-stage copy of the window together with its queued cycle.
+module rqc_window_release (
+    input  wire                             clk,
+    input  wire                             core_rst_n,
+    input  wire                             sync_clear,
+    input  wire                             rel_valid,
+    input  wire [                      1:0] rel_type,
+    input  wire [         `RQC_RO_TONES-1:0] rel_tones,
+    input  wire [          `RQC_TIME_W-1:0] rel_time,
+    input  wire [`RQC_EV_WIN_CREDIT:0] rel_window,
+    output wire [`RQC_TL_ACQ_PAYLOAD_W-1:0] rel_store
+);
+
+  localparam TONES = `RQC_RO_TONES;
+  localparam TIME_W = `RQC_TIME_W;
+  localparam [11:0] LEN_MIN = `RQC_WIN_LEN_MIN;
+  localparam [TIME_W-1:0] GAP = `RQC_WINDOW_GAP;
+
+  wire [11:0] rel_len = rel_window[`RQC_EV_WIN_LEN];
+  wire is_window = rel_valid && rel_type == `RQC_EV_WINDOW;
+  wire is_marker = rel_valid && rel_type == `RQC_EV_MARKER;
+
+  // First free sample of each tone
+  // The limit only grows, so a short window inside a long one never lets a
+  // later window run while the long one still reads its weights.
+  wire [11:0] length_m1 = rel_len < LEN_MIN ? LEN_MIN : rel_len;
+  wire [TIME_W-1:0] window_limit = rel_time + {{(TIME_W - 12) {1'b0}}, length_m1} + GAP + 1'b1;
+
+  reg [TIME_W-1:0] limit_reg[0:TONES-1];
+  reg [TONES-1:0] gap;
+  reg [TONES-1:0] raise;
+  integer t;
+
+  always @(*) begin
+    for (t = 0; t < TONES; t = t + 1) begin
+      gap[t]   = rel_tones[t] && rel_time < limit_reg[t];
+      raise[t] = is_window && rel_tones[t] && window_limit > limit_reg[t];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (t = 0; t < TONES; t = t + 1) begin
+      if (!core_rst_n || sync_clear) begin
+        limit_reg[t] <= {TIME_W{1'b0}};
+      end else if (raise[t]) begin
+        limit_reg[t] <= window_limit;
+      end
+    end
+  end
+
+  // Shot parity, flipped by every released marker
+  reg shot_reg;
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      shot_reg <= 1'b0;
+    end else if (is_marker) begin
+      shot_reg <= ~shot_reg;
+    end
+  end
+
+  assign rel_store = {rel_time[TIME_W-1:2], shot_reg, gap, rel_window};
+
+endmodule
