@@ -181,13 +181,16 @@ unit testbench as one-off cases, which are not in the suite.
        younger window's record and shot bits go to the closing shot, while
        line order puts it in the next one. Nothing is flagged.
      - High
-     - Open. The timeline should mark each window presented with a marker as
-       queued before or after it, and readout and results should file a
-       marked window under the next shot. A per-report count of markers
-       still pending cannot be formed without that bit.
-     - Shown: older window, marker and younger window at one time are all
-       presented in one cycle. A top-level accumulation test with a
-       measurement at the marker's time is not written
+     - Fixed in the timeline and readout. Each feedline keeps a shot parity
+       bit where its queue releases entries, flipped by every marker, and
+       every window carries the parity of its place in line to its report
+       (``res_shot``), next to the parity of the shot each marker closes
+       (``res_marker_shot``). Results files each report by it. One bit tells
+       only the open shot from the next, so a window must not report before
+       the marker two shots back has passed, which the specification states
+       as a programming rule (Readout).
+     - ``timeline``: test_marker_shot_sweep; ``readout``: marker_shot_sweep.
+       The filing in results is that unit's own test
    * - A 1,024-sample window due 5 cycles after its write is late, is
        released after ``C - 10`` and starts 10 cycles after its own time.
        The next window on that tone, 16 samples after the late window's own
@@ -200,13 +203,48 @@ unit testbench as one-off cases, which are not in the suite.
        before the late window too, so an FMR for it returns the late
        window's bit 0 and late flag instead of its own result.
      - Medium
-     - Open. A muted window reads no weights, so it should not move its
-       tone's gap limit, and a muted result should not report before an
-       older window of its tone. The reference model counts the gap from
-       the queued time and pairs results with windows in queue order, so it
-       shows neither effect.
-     - Shown: the second window is presented with ``win_gap`` set. A
-       readout or top-level test of the order is not written
+     - Fixed. A late window never runs. The gap rule is judged at release on
+       queued times and lengths of every earlier window of the tone, late or
+       not. A muted window completes at the latest of its own end, five
+       cycles after it leaves the arm stage, and the cycle after the previous
+       window of its tone, and results and records carry the queued time.
+     - ``timeline``: test_late_windows_keep_order; ``readout``:
+       late_windows_in_order
+   * - A 4,096-sample window runs on a tone and a 32-sample window 100
+       samples later is gap-muted. The muted result reports at its own end,
+       about 1,000 cycles before the long window's, so the sequence numbers
+       and records of that tone leave window order.
+     - Medium
+     - Fixed. Muted windows wait in a queue per tone behind every older
+       window of the tone, including running ones, and only the oldest
+       reports. An assertion checks that a running window never reports while
+       an older muted one waits.
+     - ``readout``: muted_windows, late_windows_in_order
+   * - In the same case, the gap-muted window also restarted the tone's gap
+       count, so a third window 60 samples after it ran while the long window
+       still read its weights, and the tone's single weight bank and pipeline
+       would lose the long window's result.
+     - High
+     - Fixed. The gap limit of a tone is the largest end of all its earlier
+       windows, and it only grows. Found by reading the RTL; the old RTL was
+       not run on this case.
+     - ``timeline``: test_late_windows_keep_order
+   * - A window far in the future waits in the arm stage, and the next window
+       of its tone, with an earlier time, is late and released one cycle
+       later. It leaves at once, is shown before the older window and
+       reports before it.
+     - Medium
+     - Fixed. A window leaves the arm stage only after every older window of
+       its tones has left.
+     - ``timeline``: test_late_windows_keep_order
+   * - Three muted windows of one tone wait for their ends at once. The third
+       found both muted slots of its tone in use and was lost without a
+       result, so an FMR on its qubit would wait for ever.
+     - High
+     - Limited. Each tone holds four muted windows, and the specification
+       makes more a programming error (Readout). The assertion that every
+       muted window finds room stays bound.
+     - ``readout``: late_windows_in_order (three waiting at once)
    * - Four operations on q0 to q3 at time T, each with a frame turn and a
        pulse, fill the eight arm slots of XY lane 0. A phase update on q0 at
        ``T + 4``, written 50 cycles ahead, finds no room until the group

@@ -424,8 +424,8 @@ way. ``irq`` is high while ``ERR & IRQ_EN`` is non-zero.
        drained: SLVERR, no write
    * - 12
      - WINDOW_GAP
-     - Window on a readout tone starting less than 16 samples after the end
-       of the previous window on that tone: muted, result flagged
+     - Window on a readout tone queued to start less than 16 samples after
+       the end of an earlier window on that tone: muted, result flagged
    * - 13
      - SYNC_DONE
      - An armed SYNC loaded the timebase
@@ -790,20 +790,24 @@ its line finds no room in time and is late. A program must keep such events
 apart, for example by placing them at least three cycles (12 samples) after a
 full group. An event is late when it is released after cycle ``C - 12``,
 or when its time is earlier than the time of the event released before it on
-the same queue. A late pulse or phase update is muted and never emitted; a
-late window runs muted and still produces a result flagged late. A late
-window released before cycle ``C - 10`` starts at its own time. One released
-in cycle ``R`` at or after ``C - 10`` leaves the arm stage in cycle ``R + 1``
-and starts at its own lane position in cycle ``R + 11`` instead of ``C``.
-Either way it runs for its length, and its result and record carry the time
-at which it started. Shot markers are never late. Each late event increments the lane's late count and sets
+the same queue. A late pulse or phase update is muted and never emitted. A
+late window never runs: it takes no samples and still produces a result
+flagged late, at the cycle given under Readout, and its result and record
+carry its queued time. Shot markers are never late. Each late event increments the lane's late count and sets
 ERR.LATE; the first captures LATE_INFO. Whether an event is late depends only
 on the queue contents and the timebase, never on the power state. The queues
 are clock-gated while they hold nothing, and a queue that is not full still
 accepts an event in every cycle, gated or not.
 
 All arm-stage entries whose cycle is ``C`` leave together in cycle
-``C - 10``. There each condition is decided: the event passes if it is not
+``C - 10``. An entry released later than that leaves in the cycle after its
+release. A window never leaves before an older window of its queue that
+shares one of its tones: it leaves at the earliest in the cycle after that
+window leaves. A window released in cycle ``R`` therefore leaves in cycle
+``L = max(C - 10, R + 1, L' + 1)``, where ``L'`` is the latest leaving cycle
+of the older windows of its tones that are still in the arm stage in cycle
+``R``. A window that leaves after ``C - 10`` is always late or muted by the
+window gap, so it never runs. There each condition is decided: the event passes if it is not
 conditional, or if the named qubit's result register holds the expected
 sequence number and its bit equals the polarity. If the result register does
 not yet hold the expected sequence number the event is muted as unresolved,
@@ -918,17 +922,46 @@ At the end the discriminator forms ``R = (I cos - Q sin) >>> 15`` with the
 tone's active rotation ``cos`` and ``sin`` (signed 16-bit) and the bit is
 ``R > thr`` with the tone's signed 32-bit threshold. The result register of
 qubit ``q`` takes the bit, the late and gap flags and the incremented sequence
-number. A muted window (late or closer than the window gap) still completes at
-its end, with ``I = Q = 0``, bit 0 and its flag set.
+number.
 
-Weights are kept in one single-port bank per tone. Windows on a tone must
-start at least 16 samples after the previous window on that tone ends, or the
-later one is muted and ERR.WINDOW_GAP is set. Two windows on one tone that
-are due in the same cycle reach the lane one after the other, in queue order,
-so the later one starts a cycle late, is muted by the gap rule and completes
-one cycle after the earlier one if both have the same length. Results and
-records therefore stay in window order and each window steps the sequence
-number once.
+Weights are kept in one single-port bank per tone, so windows on a tone must
+not overlap. A window at time ``T`` is muted by the window gap on tone ``t``
+(gap flag, ERR.WINDOW_GAP) when ``T`` is less than ``T' + N' + 16`` for any
+earlier window on that tone, in queue order, with time ``T'`` and length
+``N'``. Every earlier window counts, whether it ran, was muted by the gap or
+was late, so whether a window is muted by the gap depends only on the queued
+times and lengths, never on lateness. Either reset and an honoured SYNC clear
+the earlier windows. For example, after a 4,096-sample window at ``T``, a
+32-sample window at ``T + 100`` is muted, and so is a window at
+``T + 4,100``, while one at ``T + 4,112`` runs.
+
+A window runs only if it is neither late nor muted by the gap. Its result is
+seen in the result register from cycle ``W + 10``. A muted window (late, gap
+or both) takes no samples and completes with ``I = Q = 0``, bit 0 and its
+flags set. It is seen in the result register from cycle
+
+``max(W + 10, L + 5, P + 1)``,
+
+where ``W`` is the cycle of its last sample by its queued time and length,
+``L`` is the cycle it leaves the arm stage (Timeline), and ``P`` is the cycle
+from which the previous window of its tone, in queue order, is seen. So a
+muted window completes at its own end if it can, a window whose end has
+passed completes five cycles after it leaves the arm stage, and no window
+completes before an earlier window of its tone. Results, sequence numbers
+and records stay in window order on every tone, and each window steps the
+sequence number once. For example, if a 1,024-sample window at time 4,000
+is followed in its queue by a 32-sample window at time 1,000 on the same
+tone, the second one is late and muted, and it completes one cycle after the
+first (seen from cycle 1,266, the first from 1,265).
+
+A tone holds at most four muted windows between the cycle after they leave
+the arm stage and the cycle before they are seen. A program that keeps more
+waiting on one tone, which takes five or more gap-muted or late windows
+queued inside the span of one earlier window of that tone, gets undefined
+results. A window must also not complete before the marker that closes the
+shot two before its own has passed on its feedline (for example, two QSHOTs
+and then a short window on another tone, all inside the span of a
+4,096-sample window), or the shot it is counted in is undefined.
 
 Results, records and credits
 ----------------------------

@@ -405,8 +405,10 @@ manager).
        ``win_len[16*12]`` (length minus one, at least 31),
        ``win_wstart[16*10]``, ``win_late[16]``, ``win_gap[16]``,
        ``win_first[16]`` (lowest tone of its window event),
-       ``win_mask[16*8]`` (the event's tone mask), ``win_credit[16]``; per
-       feedline ``marker_valid[2]``
+       ``win_mask[16*8]`` (the event's tone mask), ``win_credit[16]``,
+       ``win_shot[16]``, ``win_time[16*48]`` (queued time),
+       ``win_delay[16*11]`` (cycles after ``C - 8`` at which the window is
+       shown, saturated at 2,047); per feedline ``marker_valid[2]``
    * - Power and status
      - out ``lane_wake[24]``, ``lane_start[24]``, ``timeline_empty``,
        ``late_info[52:0]``; in ``late_clear``
@@ -459,8 +461,8 @@ Arm stage and decision
 An arm slot counts down to its event's entry cycle ``C - 10``. An event
 released at ``C - 11`` or earlier leaves exactly at ``C - 10``. A late window
 released at ``C - 10`` or later has missed that cycle and leaves in the cycle
-after its release, so it runs from the cycle in which it reaches the lane and
-its result carries that time.
+after its release, unless an older window of its tone is still in a slot.
+It never runs, and the readout reports it muted with its queued time.
 
 In the entry cycle each condition is decided against ``result_reg`` as the
 interface specification says. A condition on each tone's own qubit is decided
@@ -478,17 +480,32 @@ Windows and markers
 ~~~~~~~~~~~~~~~~~~~
 
 A feedline shows at most one window per readout tone and one marker per
-cycle. A due window whose tone is taken by an older due window in the same
-cycle waits in its slot and leaves one cycle later, where the gap rule mutes
-it. A marker leaves in the first cycle, at or after its entry cycle, in which
-every older event of its queue has left or leaves with it. Windows presented
-in the same cycle as a marker belong to the shot that the marker closes.
+cycle. A due window waits in its slot while an older window that shares a
+tone is still in the arm stage, and leaves one cycle after it, so a window
+never overtakes an older one of its tone however late it is. A window that is
+held this way is always late or muted by the gap rule. A marker leaves in the
+first cycle, at or after its entry cycle, in which every older event of its
+queue has left or leaves with it.
 
-Each readout tone remembers the first sample at which its next window may
-start: a window of ``N`` samples starting at sample ``S`` sets it to
-``S + N + 16``. Every window that reaches the lane sets it, muted or not,
-because a muted window still runs to its end. A window starting before that
-sample is presented with ``win_gap`` set and raises WINDOW_GAP.
+The gap rule and the shot parity are decided where the queue releases an
+entry (``rqc_window_release``), because that is the one place that sees the
+windows in line order with their full queued times. Each readout tone keeps
+the first free sample, the largest ``T + N + 16`` of all its windows so far,
+as a 48-bit register, and a window whose time is below it gets its tone's gap
+bit. Either reset and an honoured SYNC clear it. Each feedline keeps one shot
+parity bit, flipped by every marker released, and a window takes the parity
+in force when it is released. The gap bits, the parity and the queued cycle
+travel with the window in its arm slot, which is 78 bits wide on the
+acquisition lanes instead of 51.
+
+The merge stage presents ``win_shot`` and ``win_time`` and the number of
+cycles the window comes after ``C - 8``, ``win_delay``, which the readout
+needs to report a muted window at its own end.
+
+``win_shot`` is the parity of the shot a window belongs to by line order:
+windows queued before a marker carry the marker's parity, windows queued
+after it the other one, whichever of them reaches the lane first. Shot 0 of a
+feedline, counted from either reset, has parity 0.
 
 Status
 ~~~~~~
@@ -777,10 +794,16 @@ its weight select ``80 + 8l + t`` at any size.
      - Accumulators
    * - ``res_time[16*48]``, ``res_first[16]``, ``res_mask[16*8]``,
        ``res_credit[16]``
-     - Window time and the descriptor passed from the timeline
+     - Queued window time and the descriptor passed from the timeline
+   * - ``res_shot[16]``
+     - Shot parity of the window, as ``win_shot``
    * - ``res_marker[2]``
      - A feedline's shot marker, after the results of every window that
        entered before it
+   * - ``res_marker_shot[2]``
+     - With ``res_marker``, the parity of the shot the marker closes. A result
+       in the same cycle with the same parity belongs to that shot, one with
+       the other parity to the next
    * - ``busy[2]``
      - A window active or data in the pipeline
 
@@ -839,8 +862,8 @@ slack they reach is in Synthesis and layout, under Measured results.
 - The feedline registers the timebase and subtracts ``J + 7`` cycles instead
   of ``J + 8`` to get the window time. The lane clock runs from a window's
   capture to its report, so the register always holds the previous cycle.
-- Muted slots keep a registered flag for a zero count, so the report choice
-  does not wait for an 11-bit compare.
+- Muted windows keep a registered flag for a zero count, so the report
+  choice does not wait for an 11-bit compare.
 - The report horizon registers each tone's window length as it arrives and
   finds the longest in a balanced tree a cycle later. The horizon then counts
   from a lead of 14 instead of 15, and markers wait one more register stage,
@@ -896,20 +919,31 @@ is behind a lane clock gate and an idle feedline clocks nothing.
 Results and markers
 ~~~~~~~~~~~~~~~~~~~
 
-Muted windows wait in two slots per tone (``MUTED_DEPTH``) and report at their
-own ``W + 9`` with ``I = Q = 0`` and bit 0. A muted result that meets another
-result of its tone in the same cycle waits for the next free cycle, and an
-assertion flags a muted window that finds both slots of its tone in use.
+Muted windows take no samples. Each tone keeps them in a queue of four
+(``MUTED_DEPTH``) with their descriptor, shot parity and queued time, and
+reports them with ``I = Q = 0`` and bit 0. A window shown in cycle ``E`` with
+``win_delay`` ``d`` and ``J`` ADC cycles after its first gets a count of
+``max(15 + J - d, 0)``, so it is due in its own ``W + 8`` if that is still
+ahead and in ``E + 1`` otherwise. It also counts the running windows of its
+tone still ahead of it, and each result of the tone's pipeline takes one
+off. Only the oldest muted window may report, once it is due and nothing is
+ahead of it, and it reports in the next cycle. Results of a tone therefore
+leave in window order, a running window always at its own ``W + 9``. The
+window gap keeps every running window at least three cycles clear of the
+muted windows before it, and assertions check that a muted window always
+finds room and never holds up a running one.
 
-Each feedline keeps the latest report cycle of all windows presented so far.
+Each feedline keeps the latest report cycle of all windows presented so far,
+counting a muted window that came late by its count instead of its length.
 A marker presented in cycle ``E`` leaves one cycle after the report cycle of
 every window presented in ``E`` or earlier, and after any waiting muted
-result. Markers that leave together share one of four pending groups
+result. ``res_marker_shot`` comes from a parity bit that the feedline flips
+after each marker, because markers leave in line order. Markers that leave together share one of four pending groups
 (``MARKER_DEPTH``). When all four are in use a new marker joins the youngest
 group, which only makes it later.
 
 ``busy`` is registered: it is high in every cycle that follows a cycle with a
-window, marker, muted slot, pipeline stage or result register in use, or with
+window, marker, muted window, pipeline stage or result register in use, or with
 a window or marker presented. Host read data is registered per feedline in
 the second cycle after the request, and ``lmem_rdata`` is the OR of the
 feedline registers.

@@ -307,6 +307,9 @@ Timeline
      - ``timeline: test_windows_and_markers``,
        ``test_marker_waits_for_earlier_windows``, ``test_markers_in_a_row``,
        ``test_two_windows_on_one_tone``
+   * - Late windows keep their tone's order, the gap goes by queued times,
+       and each window carries its queued time, delay and shot parity
+     - ``timeline: test_late_windows_keep_order``, ``test_marker_shot_sweep``
    * - Core reset and ``rst_n`` in traffic
      - ``timeline: test_core_reset_in_traffic``, ``test_rst_n_in_traffic``
    * - LATE_INFO holds the first late event
@@ -442,6 +445,12 @@ Readout
      - ``readout: muted_windows``
    * - Shot markers leave after earlier results
      - ``readout: markers_after_results``
+   * - Late windows of several lengths, then on-time ones, keep window order
+       on every tone
+     - ``readout: late_windows_in_order``
+   * - A marker swept across window reports, each report and marker with its
+       shot parity
+     - ``readout: marker_shot_sweep``
    * - Core reset mid-window
      - ``readout: core_reset_mid_window``
    * - Assignment error over 2,000 shots against the erfc prediction
