@@ -5,6 +5,8 @@ rtl/rqc_record_fifo.v
 rtl/rqc_shot_fifo.v
 rtl/rqc_shot_stats.v
 rtl/rqc_histogram.v
+rtl/rqc_iq_step.v
 rtl/rqc_iq_acc.v
+rtl/rqc_iq_fold.v
 rtl/rqc_iq_sums.v
 rtl/rqc_results.v

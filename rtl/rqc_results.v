@@ -25,7 +25,9 @@ module rqc_results #(
     input  wire [               `RQC_NUM_QUBITS-1:0] res_first,
     input  wire [             `RQC_NUM_QUBITS*8-1:0] res_mask,
     input  wire [               `RQC_NUM_QUBITS-1:0] res_credit,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_shot,
     input  wire [            `RQC_NUM_ACQ_LINES-1:0] res_marker,
+    input  wire [            `RQC_NUM_ACQ_LINES-1:0] res_marker_shot,
     input  wire [`RQC_NUM_QUBITS*`RQC_ACQ_ACC_W-1:0] res_i,
     input  wire [`RQC_NUM_QUBITS*`RQC_ACQ_ACC_W-1:0] res_q,
     // calibration and issue
@@ -142,6 +144,33 @@ module rqc_results #(
     end
   end
 
+  // Parity of each feedline's open shot. The timeline numbers shots from the
+  // last reset of either kind, so this restarts with the core reset as well,
+  // while the line counts go on from the closed count. A report whose parity
+  // differs belongs to the next shot.
+  reg [ LINES-1:0] open_parity_reg;
+  reg [QUBITS-1:0] ahead;
+
+  always @(posedge clk) begin
+    if (!rst_n || !core_rst_n) begin
+      open_parity_reg <= {LINES{1'b0}};
+    end else begin
+      open_parity_reg <= open_parity_reg ^ res_marker;
+    end
+  end
+
+  always @(*) begin
+    for (q = 0; q < QUBITS; q = q + 1) begin
+      ahead[q] = res_shot[q] ^ open_parity_reg[q/TONES];
+    end
+  end
+
+  // Line counts plus one, for reports of the next shot
+  wire [SHOT_W-1:0] next_shot[0:LINES-1];
+
+  assign next_shot[0] = line_shots[0][SHOT_W-1:0] + {{(SHOT_W - 1) {1'b0}}, 1'b1};
+  assign next_shot[1] = line_shots[1][SHOT_W-1:0] + {{(SHOT_W - 1) {1'b0}}, 1'b1};
+
   // Record build, one candidate per first tone of a window event
   reg [QUBITS-1:0] build_valid;
   reg [QUBITS*STAGED_W-1:0] build_data;
@@ -160,7 +189,7 @@ module rqc_results #(
       bits = res_bit[TONES*l+:TONES] & reported & tones;
       late = |(res_late[TONES*l+:TONES] & reported & tones);
       gap = |(res_gap[TONES*l+:TONES] & reported & tones);
-      shot = line_shots[l][SHOT_W-1:0];
+      shot = ahead[q] ? next_shot[l] : line_shots[l][SHOT_W-1:0];
       build_valid[q] = core_rst_n && res_valid[q] && res_first[q] && res_credit[q];
       build_data[STAGED_W*q+:STAGED_W] = {
         l[0], shot, gap, late, bits, tones, res_time[TIME_W*q+:TIME_W]
@@ -363,6 +392,8 @@ module rqc_results #(
   // Shot bits, excited counts and the snapshot boundary
   wire [1:0] capture;
   wire [1:0] settle;
+  wire [1:0] reset_lead;
+  wire [1:0] reset_captured;
   wire hist_valid;
   wire hist_token;
   wire [BIN_W-1:0] hist_bin;
@@ -384,36 +415,39 @@ module rqc_results #(
       .STATS_QUBITS(STATS_QUBITS),
       .BIN_W       (BIN_W)
   ) u_shot_stats (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .core_rst_n  (core_rst_n),
-      .res_valid   (res_valid),
-      .res_bit     (res_bit),
-      .res_marker  (res_marker),
-      .line_shots  ({line_shots[1], line_shots[0]}),
-      .core_idle   (core_idle_reg),
-      .hist_sel    (hist_cfg_reg[`RQC_RES_HIST_SEL]),
-      .hist_count  (hist_cfg_reg[`RQC_RES_HIST_COUNT]),
-      .snap_take   (snap_take),
-      .snap_clear  (snap_clear),
-      .capture     (capture),
-      .settle      (settle),
-      .hist_valid  (hist_valid),
-      .hist_token  (hist_token),
-      .hist_bin    (hist_bin),
-      .hist_copy   (hist_copy),
-      .hist_ready  (hist_ready),
-      .token_done  (token_done),
-      .sweep_start (sweep_start),
-      .frozen_copy (frozen_copy),
-      .sweep_busy  (sweep_busy),
-      .sweep_done  (sweep_done),
-      .snap_ready  (snap_ready),
-      .snap_busy   (snap_busy),
-      .snap_end    (snap_end),
-      .snap_counted(snap_counted),
-      .snap_lost   (snap_lost),
-      .snap_excited(snap_excited)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .core_rst_n    (core_rst_n),
+      .res_valid     (res_valid),
+      .res_bit       (res_bit),
+      .res_ahead     (ahead),
+      .res_marker    (res_marker),
+      .line_shots    ({line_shots[1], line_shots[0]}),
+      .core_idle     (core_idle_reg),
+      .hist_sel      (hist_cfg_reg[`RQC_RES_HIST_SEL]),
+      .hist_count    (hist_cfg_reg[`RQC_RES_HIST_COUNT]),
+      .snap_take     (snap_take),
+      .snap_clear    (snap_clear),
+      .capture       (capture),
+      .settle        (settle),
+      .reset_lead    (reset_lead),
+      .reset_captured(reset_captured),
+      .hist_valid    (hist_valid),
+      .hist_token    (hist_token),
+      .hist_bin      (hist_bin),
+      .hist_copy     (hist_copy),
+      .hist_ready    (hist_ready),
+      .token_done    (token_done),
+      .sweep_start   (sweep_start),
+      .frozen_copy   (frozen_copy),
+      .sweep_busy    (sweep_busy),
+      .sweep_done    (sweep_done),
+      .snap_ready    (snap_ready),
+      .snap_busy     (snap_busy),
+      .snap_end      (snap_end),
+      .snap_counted  (snap_counted),
+      .snap_lost     (snap_lost),
+      .snap_excited  (snap_excited)
   );
 
   // Histogram, the host reads the frozen copy once the snapshot is ready
@@ -452,20 +486,24 @@ module rqc_results #(
   rqc_iq_sums #(
       .STATS_QUBITS(STATS_QUBITS)
   ) u_iq_sums (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .core_rst_n  (core_rst_n),
-      .res_valid   (res_valid),
-      .res_late    (res_late),
-      .res_gap     (res_gap),
-      .res_i       (res_i),
-      .res_q       (res_q),
-      .res_marker  (res_marker),
-      .capture     (capture),
-      .settle      (settle),
-      .snap_i      (snap_i),
-      .snap_q      (snap_q),
-      .snap_windows(snap_windows)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .core_rst_n     (core_rst_n),
+      .res_valid      (res_valid),
+      .res_late       (res_late),
+      .res_gap        (res_gap),
+      .res_shot       (res_shot),
+      .res_i          (res_i),
+      .res_q          (res_q),
+      .res_marker     (res_marker),
+      .res_marker_shot(res_marker_shot),
+      .capture        (capture),
+      .settle         (settle),
+      .reset_lead     (reset_lead),
+      .reset_captured (reset_captured),
+      .snap_i         (snap_i),
+      .snap_q         (snap_q),
+      .snap_windows   (snap_windows)
   );
 
   // Register bus, answered two cycles after the request

@@ -1,10 +1,11 @@
 `include "rqc_defs.vh"
 
 // Shot bits, excited counts and the snapshot boundary.
-// Each feedline keeps the last result bit of every tone in its open shot and
-// queues it at its marker, together with the reports of the marker's own
-// cycle. Once both feedlines have a shot we pair them, count excited qubits
-// and hand the histogram bin on. A snapshot request picks a boundary shot,
+// Each feedline keeps the last result bit of every tone in its open shot, and
+// in the shot after it for reports that come ahead of the closing marker. At
+// the marker it queues the open shot's bits, together with that shot's reports
+// of the marker's own cycle. Once both feedlines have a shot we pair them,
+// count excited qubits and hand the histogram bin on. A snapshot request picks a boundary shot,
 // tells the IQ sums when each feedline passes it, and sends a token down the
 // histogram pipeline right behind the last shot before it.
 module rqc_shot_stats #(
@@ -21,6 +22,7 @@ module rqc_shot_stats #(
     // readout
     input  wire [        QUBITS-1:0] res_valid,
     input  wire [        QUBITS-1:0] res_bit,
+    input  wire [        QUBITS-1:0] res_ahead,
     input  wire [               1:0] res_marker,
     input  wire [     2*COUNT_W-1:0] line_shots,
     // core stopped or halted and the block drained
@@ -33,6 +35,8 @@ module rqc_shot_stats #(
     // IQ sums
     output wire [               1:0] capture,
     output reg  [               1:0] settle,
+    output wire [               1:0] reset_lead,
+    output wire [               1:0] reset_captured,
     // histogram
     output wire                      hist_valid,
     output wire                      hist_token,
@@ -65,18 +69,36 @@ module rqc_shot_stats #(
   integer k;
   genvar g;
 
-  // Open shot of each feedline. Reports in a marker's cycle go with the shot
-  // it closes.
+  // Open shot of each feedline and the shot after it. Reports of the open
+  // shot in a marker's cycle go with the shot it closes, and the next shot's
+  // bits become the open ones.
   reg  [QUBITS-1:0] open_bits_reg;
+  reg  [QUBITS-1:0] next_bits_reg;
   reg  [ LINES-1:0] open_any_reg;
-  wire [QUBITS-1:0] shot_bits = (res_valid & res_bit) | (~res_valid & open_bits_reg);
+  reg  [ LINES-1:0] next_any_reg;
+  wire [QUBITS-1:0] open_valid = res_valid & ~res_ahead;
+  wire [QUBITS-1:0] next_valid = res_valid & res_ahead;
+  wire [QUBITS-1:0] shot_bits = (open_valid & res_bit) | (~open_valid & open_bits_reg);
+  wire [QUBITS-1:0] next_bits = (next_valid & res_bit) | (~next_valid & next_bits_reg);
+  wire [ LINES-1:0] open_seen;
+  wire [ LINES-1:0] next_seen;
+
+  assign open_seen[0] = open_any_reg[0] || |open_valid[0+:TONES];
+  assign open_seen[1] = open_any_reg[1] || |open_valid[TONES+:TONES];
+  assign next_seen[0] = next_any_reg[0] || |next_valid[0+:TONES];
+  assign next_seen[1] = next_any_reg[1] || |next_valid[TONES+:TONES];
 
   always @(posedge clk) begin
     for (q = 0; q < QUBITS; q = q + 1) begin
-      if (!core_rst_n || res_marker[q/TONES]) begin
+      if (!core_rst_n) begin
         open_bits_reg[q] <= 1'b0;
-      end else if (res_valid[q]) begin
-        open_bits_reg[q] <= res_bit[q];
+        next_bits_reg[q] <= 1'b0;
+      end else if (res_marker[q/TONES]) begin
+        open_bits_reg[q] <= next_bits[q];
+        next_bits_reg[q] <= 1'b0;
+      end else begin
+        open_bits_reg[q] <= shot_bits[q];
+        next_bits_reg[q] <= next_bits[q];
       end
     end
   end
@@ -84,9 +106,10 @@ module rqc_shot_stats #(
   always @(posedge clk) begin
     if (!core_rst_n) begin
       open_any_reg <= {LINES{1'b0}};
+      next_any_reg <= {LINES{1'b0}};
     end else begin
-      open_any_reg[0] <= !res_marker[0] && (open_any_reg[0] || |res_valid[0+:TONES]);
-      open_any_reg[1] <= !res_marker[1] && (open_any_reg[1] || |res_valid[TONES+:TONES]);
+      open_any_reg <= (res_marker & next_seen) | (~res_marker & open_seen);
+      next_any_reg <= ~res_marker & next_seen;
     end
   end
 
@@ -175,7 +198,8 @@ module rqc_shot_stats #(
   // once. Otherwise the boundary is the second marker after the leading
   // feedline's count, which leaves a cycle to form it from registers before
   // any feedline can reach it.
-  wire quiet = lines_equal && open_any_reg == {LINES{1'b0}} && res_valid == {QUBITS{1'b0}};
+  wire quiet = lines_equal && open_any_reg == {LINES{1'b0}} && next_any_reg == {LINES{1'b0}} &&
+      res_valid == {QUBITS{1'b0}};
   wire arm = state_reg == SNAP_CLEARING && sweep_done;
   wire [COUNT_W-1:0] lead_1 = last_reg + ONE;
   wire [COUNT_W-1:0] lead_2 = last_reg + {{(COUNT_W - 2) {1'b0}}, 2'd2};
@@ -262,11 +286,22 @@ module rqc_shot_stats #(
     end else if (settle_due) begin
       captured_reg <= {LINES{1'b1}};
     end else begin
-      captured_reg <= captured_reg | capture;
+      captured_reg <= (captured_reg | capture) & ~reset_captured;
     end
   end
 
-  assign snap_busy   = state_reg != SNAP_IDLE;
+  // In the first cycle of a core reset we tell the IQ sums which feedline
+  // had closed a shot that the reset drops. If only that feedline has moved
+  // its sums to the snapshot yet, its boundary marker is dropped as well, so
+  // it must capture again when the rerun passes that marker.
+  wire reset_first = rst_n && !core_rst_n && !trim_reg;
+
+  assign reset_lead[0] = reset_first && line0_ahead;
+  assign reset_lead[1] = reset_first && !line0_ahead && !lines_equal;
+  assign reset_captured[0] = reset_first && state_reg == SNAP_WAIT && captured_reg == 2'b01;
+  assign reset_captured[1] = reset_first && state_reg == SNAP_WAIT && captured_reg == 2'b10;
+
+  assign snap_busy = state_reg != SNAP_IDLE;
   assign frozen_copy = !live_copy_reg;
 
   // Pairing. The token goes in once every shot before the boundary has been
