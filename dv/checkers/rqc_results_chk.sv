@@ -11,6 +11,9 @@ module rqc_results_chk #(
     input logic                       rst_n,
     input logic                       core_rst_n,
     input logic [         QUBITS-1:0] res_valid,
+    input logic [                1:0] res_marker,
+    input logic [                1:0] res_marker_shot,
+    input logic [                1:0] open_parity_reg,
     input logic [                1:0] credit_take,
     input logic [         QUBITS-1:0] build_valid,
     input logic [QUBITS*STAGED_W-1:0] build_data,
@@ -44,6 +47,16 @@ module rqc_results_chk #(
   ) + $countones(
       build_valid
   ) <= STAGE_DEPTH);
+
+  // A marker closes the open shot of its feedline, whose parity we keep
+  a_marker_parity :
+  assert property (disable iff (!rst_n || !core_rst_n)
+      ((res_marker_shot ^ open_parity_reg) & res_marker) == 2'b00);
+
+  // The IQ sums take a dropped shot back four cycles into a core reset and
+  // need the fold copy of the last marker before it until then
+  a_no_marker_after_core_reset :
+  assert property (disable iff (!rst_n) $fell(core_rst_n) |=> res_marker == 2'b00);
 
   // Issue never takes a credit that is not free
   a_credit_free :
@@ -133,6 +146,9 @@ bind rqc_results rqc_results_chk #(
     .rst_n          (rst_n),
     .core_rst_n     (core_rst_n),
     .res_valid      (res_valid),
+    .res_marker     (res_marker),
+    .res_marker_shot(res_marker_shot),
+    .open_parity_reg(open_parity_reg),
     .credit_take    (credit_take),
     .build_valid    (build_valid),
     .build_data     (build_data),
