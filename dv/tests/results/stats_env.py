@@ -53,6 +53,8 @@ class StatsBench:
         self.reset_cycles = 0
         # core STOPPED or HALTED with the block drained, as the test sets it
         self.drained = False
+        # feedline counts at the last reset, where the shot parity restarts
+        self.parity_base = [0, 0]
 
     async def start(self):
         dut = self.dut
@@ -78,7 +80,7 @@ class StatsBench:
 
     def _idle(self):
         for name in ("res_valid", "res_bit", "res_late", "res_gap", "res_time", "res_first", "res_mask",
-                     "res_credit", "res_marker", "res_i", "res_q"):
+                     "res_credit", "res_marker", "res_i", "res_q", "res_shot", "res_marker_shot"):
             getattr(self.dut, name).value = 0
         self._drive_core()
 
@@ -86,10 +88,16 @@ class StatsBench:
         self.dut.core_state.value = CORE_STOPPED if self.drained else CORE_RUNNING
         self.dut.drained.value = int(self.drained)
 
+    def parity(self, line, shot):
+        return (shot - self.parity_base[line]) & 1
+
     def _drive(self, reports, markers):
-        valid = bit = late = gap = 0
+        valid = bit = late = gap = shot = marker_shot = 0
         value_i = value_q = 0
+        counts = self.model.line_count
         for qubit, report in reports.items():
+            line = qubit // TONES
+            shot |= self.parity(line, counts[line] if report.shot is None else report.shot) << qubit
             valid |= 1 << qubit
             bit |= report.bit << qubit
             late |= report.late << qubit
@@ -103,6 +111,10 @@ class StatsBench:
         dut.res_gap.value = gap
         dut.res_i.value = value_i
         dut.res_q.value = value_q
+        dut.res_shot.value = shot
+        for line in markers:
+            marker_shot |= self.parity(line, counts[line]) << line
+        dut.res_marker_shot.value = marker_shot
         dut.res_marker.value = sum(1 << line for line in markers)
 
     async def _run(self):
@@ -113,6 +125,7 @@ class StatsBench:
             if self.restart:
                 self.restart = False
                 self.model.reset()
+                self.parity_base = [0, 0]
                 self.cycle = 0
 
             if self.current is not None and self.current.cycle < self.cycle and int(dut.rb_res_ack.value):
@@ -145,6 +158,7 @@ class StatsBench:
                 dut.core_rst_n.value = 0
                 self._drive({}, ())
                 self.model.core_reset()
+                self.parity_base = list(self.model.line_count)
                 self.model.step(drained=self.drained)
                 self.cycle += 1
             else:
@@ -290,35 +304,50 @@ class StatsBench:
 
 
 def shot_traffic(rng, shots, spacing=(4, 14), jitter=3, tones=TONES, window_chance=0.35, flag_chance=0.05,
-                 lines=(0, 1)):
+                 lines=(0, 1), early_chance=0.0, first_shot=0):
     """Random shots on both feedlines: windows of random tones, then each feedline's marker.
 
     Markers of shot k on the two feedlines are at most `jitter` cycles apart,
     so neither feedline runs far ahead. Some windows report in the cycle of
-    their own shot's marker, which they belong to.
+    their own shot's marker, which they belong to. With early_chance, a window
+    may report ahead of the marker before it, no earlier than the cycle after
+    the marker two shots back, and never ahead of an earlier window of its
+    tone. Shots are numbered from first_shot, the feedline counts at the start.
     """
     schedule = {}
     base = 0
     last_marker = {line: -1 for line in lines}
-    for shot in range(shots):
+    before_last = {line: -1 for line in lines}
+    tone_last = {}
+    for number in range(shots):
+        shot = first_shot + number
         base += rng.randint(*spacing)
         for line in lines:
             marker = max(base + rng.randint(0, jitter), last_marker[line] + 2)
             # nothing follows the last marker, as at the end of a program
-            latest = marker - 1 if shot == shots - 1 else marker
+            latest = marker - 1 if number == shots - 1 else marker
             for tone in range(tones):
                 if rng.random() < window_chance:
-                    cycle = rng.randint(last_marker[line] + 1, latest)
-                    reports, _ = schedule.setdefault(cycle, ({}, set()))
                     qubit = TONES * line + tone
+                    earliest = last_marker[line] + 1
+                    if rng.random() < early_chance:
+                        earliest = before_last[line] + 1
+                    earliest = max(earliest, tone_last.get(qubit, -1) + 1)
+                    if earliest > latest:
+                        continue
+                    cycle = rng.randint(earliest, latest)
+                    reports, _ = schedule.setdefault(cycle, ({}, set()))
                     if qubit in reports:
                         continue
+                    tone_last[qubit] = cycle
                     flagged = rng.random() < flag_chance
                     reports[qubit] = Report(bit=rng.randint(0, 1), late=int(flagged and rng.random() < 0.5),
                                             gap=int(flagged and rng.random() >= 0.5),
                                             i=rng.randint(-(1 << 31), (1 << 31) - 1),
-                                            q=rng.randint(-(1 << 31), (1 << 31) - 1))
+                                            q=rng.randint(-(1 << 31), (1 << 31) - 1),
+                                            shot=shot if early_chance else None)
             schedule.setdefault(marker, ({}, set()))[1].add(line)
+            before_last[line] = last_marker[line]
             last_marker[line] = marker
     for cycle in range(max(schedule) + 1 if schedule else 0):
         reports, markers = schedule.get(cycle, ({}, set()))

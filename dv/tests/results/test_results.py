@@ -40,6 +40,7 @@ class Expected:
         self.staged = []
         self.in_flight = 0
         self.line_shots = [0, 0]
+        self.parity_base = [0, 0]
         self.shot_count = 0
         self.version = 0
         self.drops = 0
@@ -50,6 +51,11 @@ class Expected:
         self.in_flight = 0
         closed = min(self.line_shots)
         self.line_shots = [closed, closed]
+        self.parity_base = [closed, closed]
+
+    def parity(self, line, ahead=0):
+        """Shot parity of a window in the open shot of its feedline, or the next one."""
+        return (self.line_shots[line] - self.parity_base[line] + ahead) & 1
 
     @property
     def free(self):
@@ -71,7 +77,7 @@ class Expected:
             late = int(any(reports[TONES * line + t]["late"] for t in tones))
             gap = int(any(reports[TONES * line + t]["gap"] for t in tones))
             self.staged.append(Record(r["time"], self.version, r["mask"], bits, late, gap, line,
-                                      self.line_shots[line]))
+                                      self.line_shots[line] + r.get("ahead", 0)))
             self.in_flight -= 1
 
     def markers(self, lines):
@@ -105,8 +111,8 @@ class Bench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("res_valid", "res_bit", "res_late", "res_gap", "res_time", "res_first",
-                     "res_mask", "res_credit", "res_marker", "credit_take", "rb_res_req", "rb_we",
-                     "rb_addr"):
+                     "res_mask", "res_credit", "res_shot", "res_marker", "res_marker_shot", "credit_take",
+                     "rb_res_req", "rb_we", "rb_addr"):
             getattr(dut, name).value = 0
         # the core runs, so no snapshot boundary is moved by a drained block
         dut.core_state.value = CORE_RUNNING
@@ -116,9 +122,10 @@ class Bench:
     def drive_reports(self, reports, markers=(), takes=0):
         """Present one cycle of readout reports, markers and credit takes."""
         dut = self.dut
-        valid = bit = late = gap = first = credit = 0
+        valid = bit = late = gap = first = credit = shot = 0
         time = mask = 0
         for q, r in reports.items():
+            shot |= self.model.parity(q // TONES, r.get("ahead", 0)) << q
             valid |= 1 << q
             bit |= r["bit"] << q
             late |= r["late"] << q
@@ -135,7 +142,9 @@ class Bench:
         dut.res_credit.value = credit
         dut.res_time.value = time
         dut.res_mask.value = mask
+        dut.res_shot.value = shot
         dut.res_marker.value = sum(1 << l for l in markers)
+        dut.res_marker_shot.value = sum(self.model.parity(l) << l for l in markers)
         dut.credit_take.value = takes
 
     async def step(self, reports=None, markers=(), takes=0):
@@ -205,8 +214,9 @@ class Bench:
             assert port == self.model.results[q]
 
 
-def window(first=1, mask=1, credit=1, bit=0, late=0, gap=0, time=0):
-    return dict(first=first, mask=mask, credit=credit, bit=bit, late=late, gap=gap, time=time)
+def window(first=1, mask=1, credit=1, bit=0, late=0, gap=0, time=0, ahead=0):
+    """One tone's report. ahead=1 puts the window in the shot after its feedline's open one."""
+    return dict(first=first, mask=mask, credit=credit, bit=bit, late=late, gap=gap, time=time, ahead=ahead)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -424,11 +434,13 @@ async def random_traffic(dut):
                 if credited:
                     owed[line] -= 1
                 time = rng.getrandbits(48)
+                ahead = int(rng.random() < 0.3)
                 for t in tones:
                     reports[TONES * line + t] = window(first=int(t == min(tones)), mask=mask,
                                                        credit=int(credited), bit=rng.randint(0, 1),
                                                        late=int(rng.random() < 0.05),
-                                                       gap=int(rng.random() < 0.05), time=time)
+                                                       gap=int(rng.random() < 0.05), time=time,
+                                                       ahead=ahead)
         markers = tuple(l for l in range(2) if rng.random() < 0.02)
         await bench.step(reports, markers, takes)
         for line in range(2):
@@ -443,3 +455,22 @@ async def random_traffic(dut):
         await bench.read_record()
     await bench.check_counts()
     await bench.check_results()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def record_shot_ahead(dut):
+    """A window of the next shot that reports before or with the closing marker carries the next shot index."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step(takes=0b11)
+    await bench.step(takes=0b11)
+    await bench.step(takes=0b01)
+    await bench.step({1: window(mask=0b10, time=10, ahead=1)})
+    await bench.step({0: window(mask=0b1, time=5)}, markers=(1,))
+    await bench.step({2: window(mask=0b100, time=20, ahead=1), 9: window(mask=0b10, time=11, ahead=1)},
+                     markers=(0,))
+    await bench.step({8: window(mask=0b1, time=12, ahead=1)}, markers=(1,))
+    await bench.drain()
+    shots = [Record.decode(await bench.read_record()).shot for _ in range(5)]
+    assert shots == [1, 0, 1, 2, 2], shots
+    await bench.check_counts()

@@ -408,3 +408,145 @@ async def drained_snapshot(dut):
     expected = await bench.snapshot()
     assert expected.end == shots + 32 and expected.counted == 1
     bench.drained = False
+
+
+@cocotb.test()
+async def window_ahead_of_marker(dut):
+    """A window of the next shot that reports before or with the closing marker counts in its own shot."""
+    bench = await started(dut)
+    await bench.configure([0, 8, 4, 12], 4)
+
+    # tone 0 of feedline 0 reports for shot 1 before marker 0 passes, and
+    # tone 4 for shot 1 in the marker's own cycle; feedline 1 alike
+    traffic = [
+        ({0: Report(bit=0, i=10, q=1, shot=0), 8: Report(bit=1, i=30, shot=0)}, ()),
+        ({0: Report(bit=1, i=1000, q=-5, shot=1)}, ()),
+        ({4: Report(bit=1, i=7, q=7, shot=1)}, (0,)),
+        ({12: Report(bit=1, i=-2, shot=1)}, ()),
+        ({8: Report(bit=0, i=50, shot=0)}, (1,)),
+        ({}, ()),
+        ({}, (0, 1)),
+    ]
+    bench.play(traffic)
+    await bench.wait_traffic()
+    await bench.cycles(10)
+    expected = await bench.snapshot(bins=range(16))
+    assert expected.end == 2 and expected.bins == {0b0000: 1, 0b1101: 1}
+    assert [expected.excited[q] for q in (0, 4, 8, 12)] == [1, 1, 0, 1]
+    assert expected.sum_i[0] == 1010 and expected.windows[0] == 2
+
+    # a snapshot whose boundary falls between a shot and the windows of the
+    # next that reported ahead of it
+    shots = await bench.read(SHOT_COUNT)
+    traffic = [
+        ({1: Report(bit=1, i=5, shot=shots)}, ()),
+        ({2: Report(bit=1, i=6, shot=shots + 1), 9: Report(bit=1, i=8, shot=shots)}, ()),
+        ({3: Report(bit=1, i=9, shot=shots + 1)}, (0,)),
+        ({10: Report(bit=1, i=11, shot=shots + 1)}, (1,)),
+    ]
+    bench.play(traffic)
+    await bench.wait_traffic()
+    bench.drained = True
+    expected = await bench.snapshot()
+    assert expected.end == shots + 1 and expected.sum_i[1] == 5 and expected.windows[2] == 0
+    bench.drained = False
+    bench.play([({}, (0, 1))])
+    await bench.wait_traffic()
+    expected = await bench.snapshot()
+    assert expected.end == shots + 2 and expected.sum_i[2] == 6 and expected.excited[10] == 1
+
+    # random shots whose windows often report ahead, with snapshots while
+    # they run
+    rng = random.Random(1212)
+    await bench.configure(random_select(rng, 10), 10)
+    shots = await bench.read(SHOT_COUNT)
+    bench.play(shot_traffic(rng, 800, spacing=(2, 9), early_chance=0.5, first_shot=shots))
+    for n in range(4):
+        await bench.cycles(rng.randint(0, 300))
+        await bench.snapshot(full=n % 2 == 0, bins=None if n == 0 else range(64))
+    await bench.wait_traffic()
+    await bench.cycles(20)
+    expected = await bench.snapshot()
+    assert expected.end == shots + 800
+
+
+async def half_closed(bench, rng, shots, lead=1):
+    """Feedline 0 closes `lead` more shots than feedline 1, with windows on every shot it passes."""
+    traffic = []
+    for n in range(lead):
+        shot = shots + n
+        traffic.append(({3: Report(bit=1, i=rng.randint(1, 999), q=-n - 1, shot=shot),
+                         8 + n: Report(bit=1, i=17, shot=shots)}, ()))
+        traffic.append(({5: Report(bit=1, i=40 + n, q=3, shot=shot + 1)}, (0,)))
+        traffic.append(({}, ()))
+    bench.play(traffic)
+    await bench.wait_traffic()
+
+
+@cocotb.test()
+async def core_reset_drops_half_closed_shot(dut):
+    """A shot that only one feedline closed leaves no trace in any statistic after a core reset."""
+    bench = await started(dut)
+    rng = random.Random(1313)
+    await bench.configure([3, 5, 8], 3)
+    bench.play(shot_traffic(rng, 30))
+    await bench.wait_traffic()
+    await bench.cycles(10)
+    await bench.snapshot()
+
+    # no request waiting: the leading feedline's closed shot and both open
+    # shots are dropped
+    shots = await bench.read(SHOT_COUNT)
+    await half_closed(bench, rng, shots)
+    await bench.core_reset()
+    assert await bench.read(SHOT_COUNT) == shots
+    bench.play(shot_traffic(rng, 20, early_chance=0.3, first_shot=shots))
+    await bench.wait_traffic()
+    await bench.cycles(10)
+    expected = await bench.snapshot()
+    assert expected.end == shots + 20
+
+    # a request whose boundary is the dropped shot's marker, which the leading
+    # feedline has already passed: it captures again when the rerun passes it
+    shots = await bench.read(SHOT_COUNT)
+    bench.play([({3: Report(bit=1, i=4, shot=shots), 12: Report(bit=1, i=6, shot=shots)}, ())])
+    await bench.wait_traffic()
+    cycle = await bench.write(SNAPSHOT, TAKE)
+    await bench.cycles(SWEEP_CYCLES + 20)
+    value = await bench.read(SNAPSHOT)
+    assert value & BUSY
+    bench.play([({}, (0, 1)), ({}, ())])
+    await bench.wait_traffic()
+    await half_closed(bench, rng, shots + 1)
+    assert int(dut.u_shot_stats.captured_reg.value) == 1
+    await bench.core_reset(cycles=2)
+    bench.play(shot_traffic(rng, 6, first_shot=shots + 1))
+    value = await bench.wait_done(cycle, await bench.read(SNAPSHOT))
+    assert value >> 32 == shots + 2
+    await bench.check(bench.model.snapshot(cycle, value >> 32))
+    await bench.wait_traffic()
+    await bench.cycles(10)
+    expected = await bench.snapshot()
+    assert expected.end == shots + 7
+
+    # a drained block after the reset ends a waiting request at the closed count
+    shots = await bench.read(SHOT_COUNT)
+    await half_closed(bench, rng, shots)
+    await bench.core_reset(cycles=1)
+    bench.drained = True
+    expected = await bench.snapshot()
+    assert expected.end == shots and expected.windows == [0] * QUBITS
+    bench.drained = False
+
+    # two shots ahead: only the last one leaves the IQ sums, the earlier one's
+    # windows stay and count in the next snapshot
+    bench.play(shot_traffic(rng, 10, first_shot=shots))
+    await bench.wait_traffic()
+    shots = await bench.read(SHOT_COUNT)
+    await half_closed(bench, rng, shots, lead=2)
+    await bench.core_reset()
+    bench.play(shot_traffic(rng, 10, first_shot=shots))
+    await bench.wait_traffic()
+    await bench.cycles(10)
+    expected = await bench.snapshot()
+    assert expected.end == shots + 10
