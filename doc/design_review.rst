@@ -245,3 +245,37 @@ unit testbench as one-off cases, which are not in the suite.
        RUN take effect only once issue is idle, and say which in the
        specification.
      - Not written
+   * - Feedline 0 runs a 4,096-sample window on tone 0 in shot ``s``, then
+       QSHOT, then a 32-sample window on tone 1. The short window reports
+       about 1,000 cycles before marker ``s`` passes, and results, which
+       placed a window by the cycle it reports in, counted it in shot ``s``:
+       its record index, its bit in shot ``s`` (overwriting tone 1's bit of
+       that shot), the excited counts, the histogram and the IQ sums of the
+       snapshot that ends at ``s + 1``.
+     - High
+     - Fixed. Each report carries its shot parity (``res_shot``). Results
+       keeps the open shot's parity per feedline, gives a report of the
+       other parity the next shot's index, keeps the next shot's bits apart
+       until the marker, and sums each window into an IQ bank of its
+       parity, which moves to the closed sums only at its own marker. A
+       window more than one shot ahead is outside a programming rule of the
+       specification (Shot bits).
+     - ``results_stats``: window_ahead_of_marker; ``results``:
+       record_shot_ahead, random_traffic
+   * - Feedline 0 has passed marker 7 with windows of shot 7 summed, and
+       feedline 1 has not. A core reset drops shot 7, but its windows stayed
+       in feedline 0's IQ sums and counted in the next snapshot, next to the
+       rerun's shot 7. If a request's boundary was 8, feedline 0 had already
+       moved its sums, dropped shot included, to the snapshot and did not
+       capture again for the rerun.
+     - High
+     - Fixed for the last shot a feedline closed. The fold copy of its last
+       marker is taken back out of the closed sums in the fourth cycle of
+       the core reset, and a feedline that had captured for a boundary the
+       reset puts back restarts its closed sums from the snapshot less that
+       copy and captures again. The banks of open and next shots restart.
+       Windows of earlier dropped shots of a feedline that led by two or
+       more stay in the IQ sums, and records of dropped shots already in the
+       FIFO stay, as the specification states.
+     - ``results_stats``: core_reset_drops_half_closed_shot,
+       core_reset_keeps_statistics

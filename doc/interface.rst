@@ -991,7 +991,9 @@ order.
    * - [82]
      - Feedline
    * - [126:96]
-     - Shot index: the feedline shot the window belongs to (see Shot bits)
+     - Shot index: the feedline shot the window belongs to by line order (see
+       Shot bits), also when the window reports before the marker that closes
+       the shot before it
    * - [127]
      - Valid (set in every record)
 
@@ -1000,7 +1002,12 @@ the credit returns when the host pops the record. A window written with no
 credit left still runs, but its record is dropped, counted in RECORD_DROPS
 when the window reports, and reported as RECORD_DROP. At the end of a core reset the free credit count is set to the
 FIFO's free entries, and records of windows cancelled by the reset are never
-written.
+written. A record reaches the FIFO two cycles after its window reports at the
+earliest, one record a cycle, and records that have not reached it when the
+core reset starts are not written either. Records already in the FIFO stay,
+including those of shots that the reset drops (see Shot bits). Their shot
+index is at least the SHOT_COUNT read after the reset, and they come before
+every record written after it.
 
 Accumulation
 ------------
@@ -1020,11 +1027,20 @@ Shots are numbered from zero after ``rst_n`` in the order they close, so shot
 ``s`` is the one that makes ``SHOT_COUNT`` step from ``s`` to ``s + 1``. A
 window belongs to one shot of its feedline, the one that line order gives: a
 window queued before a marker on its acquisition queue belongs to the shot that
-marker closes. The record's shot index, the shot bits, the excited counts, the
-histogram and the IQ sums all use that shot. A marker passes no earlier than
-the cycle in which the last window queued before it reports, so a window can
-report in the cycle of the marker that closes its shot, and a window that
-reports after its feedline's marker belongs to a later shot.
+marker closes, and a window queued after it to a later shot. The record's shot
+index, the shot bits, the excited counts, the histogram and the IQ sums all
+use that shot, whatever the order in which windows and markers report. A
+marker passes no earlier than the cycle in which the last window queued before
+it reports, so a window can report in the cycle of the marker that closes its
+shot. A window of the next shot can report before that marker, or in its
+cycle, for example a short window queued after the marker while a longer one
+queued before it still runs.
+
+A program must keep every window from reporting before the cycle after the
+one in which the marker two shots before its own passes. For example, a
+window of shot ``s + 2`` must not report while a 4,096-sample window of shot
+``s`` still holds back marker ``s``. The shot such a window counts in is
+undefined.
 
 Each feedline keeps, per tone, the bit of the last window of that tone in the
 shot, or 0 if there is none. When the marker passes, these eight bits are the
@@ -1036,6 +1052,8 @@ steps.
 For example, if tone 2 of feedline 0 reports bit 1, then bit 0 in the cycle of
 the feedline's marker, and again bit 1 in the next cycle, the shot that marker
 closes has bit 0 for qubit 2, and the third window counts in the next shot.
+If instead the third window was queued after the marker but reported before
+it, the closing shot still has bit 0 and the next shot bit 1.
 
 Bit ``k`` of the bin number is the shot bit of qubit ``SEL[k]`` for ``k`` below
 ``COUNT``, and 0 otherwise. A COUNT above 10 acts as 10. For example, with
@@ -1051,9 +1069,10 @@ IQ sums
 Each readout tone (qubit ``q``) sums the ``I`` and ``Q`` of its windows,
 sign-extended to 64 bits, and counts them. Windows that report with the late or
 gap flag are left out. A window belongs to the snapshot that holds its shot,
-lost or not, so a window that reports in the cycle of the marker of the
-snapshot's last shot is in the snapshot, and one that reports after it is in
-the next.
+lost or not, whenever it reports. So a window of the snapshot's last shot that
+reports in the cycle of that shot's marker is in the snapshot, and a window of
+the first shot after the boundary is in the next snapshot, even if it
+reported before the boundary marker passed.
 
 Snapshots
 ~~~~~~~~~
@@ -1104,9 +1123,19 @@ the I and Q sums wrap modulo 2^64.
 the block then clears both histogram copies in 512 cycles. Shots that close
 meanwhile wait and are counted afterwards, within the 16-shot limit above. A
 core reset keeps the statistics, the snapshot, HIST_CFG and a snapshot in
-progress with its boundary. It drops each feedline's open shot and a shot that
-only one feedline has closed, as for SHOT_COUNT. Windows of those shots that
-have already been summed stay in the IQ sums.
+progress with its boundary. It drops each feedline's open shot, windows that
+reported ahead for the shot after it, and the shots that only one feedline has
+closed, as for SHOT_COUNT. A dropped shot counts nowhere: not in the shot bits,
+the excited counts, the histogram, COUNTED or LOST, or the IQ sums. Its shot
+number is used again by the shot that closes next, which is counted as usual.
+For example, if feedline 0 has passed marker 7 and feedline 1 has not, a core
+reset drops shot 7, and a snapshot with boundary 8 taken after the program
+reruns holds the rerun's shot 7 and nothing of the dropped one.
+
+The IQ sums can take back only the last shot that a feedline closed. If one
+feedline had closed two or more shots that the other had not, the windows of
+all but its last one stay in the IQ sums and count in the next snapshot to
+complete.
 
 .. list-table::
    :header-rows: 1

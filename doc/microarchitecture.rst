@@ -969,7 +969,7 @@ A record is built in the cycle a tone with ``res_first`` and ``res_credit``
 reports. Its bits are the ``res_bit`` of every tone of ``res_mask`` that
 reports in that cycle, and its late and gap flags are the OR of theirs. The
 shot index is the number of markers the feedline has passed before that
-cycle. The built records are registered, and in the next cycle those of one
+cycle, plus one for a report of the next shot. The built records are registered, and in the next cycle those of one
 cycle are staged in ascending tone order, up to sixteen at once. They drain
 into the FIFO one a cycle. The staging holds 32 records, because every staged
 record holds a credit and there are only 32. The version is added as a record
@@ -1017,7 +1017,10 @@ behind them takes extra cycles instead.
      - Reports are registered, the upper half takes the carry a cycle later,
        and the one-step carry uses prefix terms rather than a ripple
    * - Captures and settles into the IQ sums
-     - Two cycles for a capture and one for a settle, from registers
+     - Four cycles, from registers, so the fold of the capture marker is in
+   * - Folds into the closed sums
+     - The bank goes to a fold copy first, and the closed sums add the copy
+       from registers, with the upper half taking the carry a cycle later
    * - Host reads of the record FIFO
      - The head record is read out ahead, in the cycle after a pop or after a
        write into an empty FIFO, so a host read of ``RECORD_LO`` or
@@ -1027,39 +1030,56 @@ Statistics
 ~~~~~~~~~~
 
 Three submodules keep the statistics. ``rqc_shot_stats`` keeps each
-feedline's open-shot bits. In a marker's cycle it takes that cycle's reports
-into the bits as well, because those windows belong to the shot the marker
-closes, and queues the bits in the next cycle into its ``rqc_shot_fifo`` (16
-shots, then a 16-bit count of lost ones behind them). When both queues have a
-head it pairs them into stage S, where the excited counters step and the bin
-is formed from HIST_CFG. ``rqc_histogram`` counts the bins. ``rqc_iq_sums``
-registers each report and sums it in two ``rqc_iq_acc`` per tone, which add
-into the lower 32 bits and let the upper half take the carry a cycle later.
-Each holds a live set that counts and a snapshot set that the host reads, and
-nothing in them changes in a cycle without a report, a marker or a shot in the
-pipeline.
+feedline's bits of its open shot and of the shot after it. A report whose
+``res_shot`` parity differs from the open shot's belongs to the next shot
+(``res_ahead``). In a marker's cycle the open shot takes that cycle's reports
+of its own parity, the bits are queued in the next cycle into its
+``rqc_shot_fifo`` (16 shots, then a 16-bit count of lost ones behind them),
+and the next shot's bits, with that cycle's reports of the other parity,
+become the open ones. When both queues have a head it pairs them into stage
+S, where the excited counters step and the bin is formed from HIST_CFG.
+``rqc_histogram`` counts the bins. Nothing in them changes in a cycle without
+a report, a marker or a shot in the pipeline.
 
-We only see a window's shot through the cycle it reports in. A window that
-reports before its feedline's next marker, or in the marker's cycle, is taken
-to be queued before that marker. This is exact as long as no window queued
-after a marker reports before the marker or with it, which the readout does
-not yet ensure (see the README's known issues).
+We keep the open shot's parity per feedline in ``rqc_results``
+(``open_parity_reg``), reset by either reset because the timeline restarts
+its parity with the core reset. The readout guarantees that a report belongs
+to the open shot or the next one. The record takes the line count, or the
+line count plus one (``next_shot``, from the register), as its shot index.
 
-The IQ sums take a capture two cycles after its cycle, once the reports of the
-capture cycle have been added, and restart with the report of the following
-cycle. Two cycles after every marker they also copy the live sums and window
-counts into a marker copy, so the copy always holds the interval up to the
-feedline's last marker. A drained boundary (below) raises ``settle`` on both
-feedlines. One cycle later each tone moves its marker copy to the snapshot and
-subtracts it from the live sums, in the same two halves as an add, which
-leaves the windows since the last marker for the next interval. Nothing
-reports while the block is drained, so no add or pending carry meets the
-subtraction, and a bound assertion checks it.
+``rqc_iq_sums`` registers each report and sums it into one of two banks per
+tone, chosen by its parity, each bank being two ``rqc_iq_acc`` (I and Q) that
+add into the lower 32 bits and let the upper half take the carry a cycle
+later. The banks of one parity hold exactly one shot, because a report is at
+most one shot ahead. A marker in cycle ``t`` moves the bank of the shot it
+closes into a fold copy at the end of ``t + 2`` and restarts the bank (with a
+report of that cycle, if one comes). At the end of ``t + 3`` the closed sums
+(``rqc_iq_fold``, two halves with the carry pending as well) add the fold
+copy. A capture or settle in cycle ``c`` moves the closed sums to the
+snapshot at the end of ``c + 4``, with the fold of the capture marker in, and
+restarts them with a fold of that cycle if there is one. So the snapshot holds
+exactly the shots before the boundary, and windows of the next shot that
+reported early wait in their bank. A settle needs nothing else, because the
+windows since the last marker are still in the banks.
 
 A core reset trims the leading queue to the shots both feedlines have closed.
 The trim runs from the second cycle of the core reset, from a registered flag,
 so the push of a marker from just before the reset has landed, and pairing
 pauses while it runs.
+
+In the IQ sums the banks hold only shots the reset drops, so they restart at
+the end of ``r + 2``, where ``r`` is the first cycle of the core reset, after a
+marker of ``r - 1`` has moved its bank out. A feedline that leads has its last
+closed shot in the fold copy. In ``r + 4``, once the last fold and take from
+before the reset are done, it takes the fold copy back out of the closed sums.
+If that feedline had already captured for a request whose boundary is the
+dropped marker, ``rqc_shot_stats`` clears its captured flag in ``r``, and the
+closed sums restart from the snapshot less the fold copy, so the rerun of the
+shot captures again. Only the last closed shot can be taken back. Windows of
+earlier dropped shots of a feedline that led by two or more stay in its closed
+sums. The fold copy must not change before ``r + 4``, so this relies on no
+marker in ``r + 1``. The timeline is empty after a core reset, so none can
+come, and a bound assertion checks it.
 
 .. list-table::
    :header-rows: 1
@@ -1067,8 +1087,12 @@ pauses while it runs.
    * - Signal
      - Meaning
    * - ``capture[2]``
-     - Feedline ``l`` moves its IQ sums to the snapshot in this cycle (from
-       ``rqc_shot_stats``, combinational)
+     - Feedline ``l`` moves its IQ sums to the snapshot four cycles later
+       (from ``rqc_shot_stats``, combinational)
+   * - ``reset_lead[2]``, ``reset_captured[2]``
+     - In the first cycle of a core reset, feedline ``l`` had closed a shot
+       that the reset drops, and had captured for a boundary the reset puts
+       back (combinational)
    * - ``hist_valid``, ``hist_token``, ``hist_bin[10]``, ``hist_copy``,
        ``hist_ready``
      - A shot's bin, or the snapshot token, into the histogram, held while
@@ -1095,7 +1119,8 @@ and back to idle on ``token_done``. In the cycle the clearing ends we either
 take the quiet boundary at once or note the leading count and its marker, and
 in the arm cycle we add two to it from registers, because no feedline can
 reach that boundary before the wait state starts. The quiet case needs equal
-counts, no report since the last markers and none in that cycle. Each feedline
+counts, no report of the open or the next shot since the last markers and no
+report in that cycle. Each feedline
 raises ``capture`` in the cycle its marker count goes from ``E - 1`` to ``E``,
 or at once in the quiet case. While the token is pending and no feedline has
 captured, a registered ``core_idle`` (core not RUNNING and ``drained``) with

@@ -499,6 +499,18 @@ Results
      - ``results_stats: window_in_marker_cycle``
    * - A stopped, drained block ends a waiting snapshot at its last marker
      - ``results_stats: drained_snapshot``
+   * - A window of the next shot that reports before or with the closing
+       marker counts in its own shot in the record, the shot bits, the
+       counts, the histogram and the IQ sums, also across a snapshot boundary
+       and in random shots with snapshots while they run
+     - ``results: record_shot_ahead``, ``random_traffic``;
+       ``results_stats: window_ahead_of_marker``
+   * - A core reset that drops a shot only one feedline closed leaves none of
+       it in the statistics, with no request waiting, with the leading
+       feedline already captured for the dropped marker, with a drained
+       block after the reset, and with a lead of two shots (the earlier
+       shot's windows stay, as specified)
+     - ``results_stats: core_reset_drops_half_closed_shot``
 
 .. list-table::
    :header-rows: 1
