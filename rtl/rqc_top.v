@@ -203,7 +203,9 @@ module rqc_top #(
   wire [            `RQC_NUM_QUBITS-1:0] res_first;
   wire [          `RQC_NUM_QUBITS*8-1:0] res_mask;
   wire [            `RQC_NUM_QUBITS-1:0] res_credit;
+  wire [            `RQC_NUM_QUBITS-1:0] res_shot;
   wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker;
+  wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker_shot;
   wire [         `RQC_NUM_QUBITS*16-1:0] result_reg;
   wire [                            5:0] credits_free;
   wire                                   results_busy;
