@@ -511,6 +511,9 @@ Results
        block after the reset, and with a lead of two shots (the earlier
        shot's windows stay, as specified)
      - ``results_stats: core_reset_drops_half_closed_shot``
+   * - Core resets at random points of shots whose windows often report
+       ahead, with and without a request waiting, against the model
+     - ``results_stats: core_resets_under_traffic``
 
 .. list-table::
    :header-rows: 1

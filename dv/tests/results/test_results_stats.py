@@ -550,3 +550,28 @@ async def core_reset_drops_half_closed_shot(dut):
     await bench.cycles(10)
     expected = await bench.snapshot()
     assert expected.end == shots + 10
+
+
+@cocotb.test()
+async def core_resets_under_traffic(dut):
+    """Core resets at random points of shots with early windows, with and without a request waiting."""
+    bench = await started(dut)
+    rng = random.Random(1414)
+    await bench.configure(random_select(rng, 10), 10)
+    for round_number in range(12):
+        shots = bench.model.shot_count
+        bench.play(shot_traffic(rng, 40, spacing=(2, 9), early_chance=0.4, first_shot=shots))
+        waiting = round_number % 2 == 1
+        if waiting:
+            cycle = await bench.write(SNAPSHOT, TAKE)
+        await bench.cycles(rng.randint(20, 250))
+        bench.play(())
+        await bench.core_reset(cycles=rng.randint(1, 4))
+        shots = bench.model.shot_count
+        bench.play(shot_traffic(rng, 8, early_chance=0.4, first_shot=shots))
+        if waiting:
+            value = await bench.wait_done(cycle, await bench.read(SNAPSHOT))
+            await bench.check(bench.model.snapshot(cycle, value >> 32), full=True, bins=range(0))
+        await bench.wait_traffic()
+        await bench.cycles(10)
+        await bench.snapshot(bins=range(64))
