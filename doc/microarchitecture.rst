@@ -1047,8 +1047,9 @@ its parity with the core reset. The readout guarantees that a report belongs
 to the open shot or the next one. The record takes the line count, or the
 line count plus one (``next_shot``, from the register), as its shot index.
 
-``rqc_iq_sums`` registers each report and sums it into one of two banks per
-tone, chosen by its parity, each bank being two ``rqc_iq_acc`` (I and Q) that
+``rqc_iq_sums`` forms the line timing below, and each tone's sums sit in an
+``rqc_iq_tone``. A tone registers each report and sums it into one of two
+banks, chosen by its parity, each bank being two ``rqc_iq_acc`` (I and Q) that
 add into the lower 32 bits and let the upper half take the carry a cycle
 later. The banks of one parity hold exactly one shot, because a report is at
 most one shot ahead. A marker in cycle ``t`` moves the bank of the shot it

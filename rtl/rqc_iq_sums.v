@@ -35,7 +35,6 @@ module rqc_iq_sums #(
     output wire [QUBITS*COUNT_W-1:0] snap_windows
 );
 
-  localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   localparam integer TAKE_DELAY = 4;
 
   // Line timing. A marker in cycle t moves its bank to the fold copy at the
@@ -117,153 +116,28 @@ module rqc_iq_sums #(
       if (g < STATS_QUBITS) begin : g_sums
         localparam integer LINE = g / TONES;
 
-        reg good_reg;
-        reg shot_reg;
-        reg [VALUE_W-1:0] value_i_reg;
-        reg [VALUE_W-1:0] value_q_reg;
-        reg [COUNT_W-1:0] bank_windows_reg[0:1];
-        reg [SUM_W-1:0] fold_i_reg;
-        reg [SUM_W-1:0] fold_q_reg;
-        reg [COUNT_W-1:0] fold_windows_reg;
-        reg [COUNT_W-1:0] closed_windows_reg;
-        reg [SUM_W-1:0] snap_i_reg;
-        reg [SUM_W-1:0] snap_q_reg;
-        reg [COUNT_W-1:0] snap_windows_reg;
-        wire [SUM_W-1:0] bank_i[0:1];
-        wire [SUM_W-1:0] bank_q[0:1];
-        wire [SUM_W-1:0] closed_i;
-        wire [SUM_W-1:0] closed_q;
-
-        // Registered report
-        wire good = core_rst_n && res_valid[g] && !res_late[g] && !res_gap[g];
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            good_reg <= 1'b0;
-          end else begin
-            good_reg <= good;
-          end
-          if (good) begin
-            shot_reg    <= res_shot[g];
-            value_i_reg <= res_i[VALUE_W*g+:VALUE_W];
-            value_q_reg <= res_q[VALUE_W*g+:VALUE_W];
-          end
-        end
-
-        // Banks by shot parity
-        genvar p;
-
-        for (p = 0; p < 2; p = p + 1) begin : g_bank
-          wire add = good_reg && shot_reg == p;
-          wire restart = (fold_reg[LINE] && fold_shot_reg[LINE] == p) || bank_clear[LINE];
-
-          rqc_iq_acc #(
-              .VALUE_W(VALUE_W),
-              .SUM_W  (SUM_W)
-          ) u_sum_i (
-              .clk    (clk),
-              .rst_n  (rst_n),
-              .add    (add),
-              .restart(restart),
-              .value  (value_i_reg),
-              .sum    (bank_i[p])
-          );
-
-          rqc_iq_acc #(
-              .VALUE_W(VALUE_W),
-              .SUM_W  (SUM_W)
-          ) u_sum_q (
-              .clk    (clk),
-              .rst_n  (rst_n),
-              .add    (add),
-              .restart(restart),
-              .value  (value_q_reg),
-              .sum    (bank_q[p])
-          );
-
-          always @(posedge clk) begin
-            if (!rst_n) begin
-              bank_windows_reg[p] <= {COUNT_W{1'b0}};
-            end else if (restart) begin
-              bank_windows_reg[p] <= {{(COUNT_W - 1) {1'b0}}, add};
-            end else if (add) begin
-              bank_windows_reg[p] <= bank_windows_reg[p] + ONE;
-            end
-          end
-        end
-
-        // Fold copy of the bank a marker closes
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            fold_i_reg       <= {SUM_W{1'b0}};
-            fold_q_reg       <= {SUM_W{1'b0}};
-            fold_windows_reg <= {COUNT_W{1'b0}};
-          end else if (fold_reg[LINE]) begin
-            fold_i_reg       <= bank_i[fold_shot_reg[LINE]];
-            fold_q_reg       <= bank_q[fold_shot_reg[LINE]];
-            fold_windows_reg <= bank_windows_reg[fold_shot_reg[LINE]];
-          end
-        end
-
-        // Closed sums
-        rqc_iq_fold #(
-            .SUM_W(SUM_W)
-        ) u_closed_i (
+        rqc_iq_tone #(
+            .VALUE_W(VALUE_W),
+            .SUM_W  (SUM_W),
+            .COUNT_W(COUNT_W)
+        ) u_tone (
             .clk              (clk),
             .rst_n            (rst_n),
-            .restart          (take[LINE]),
+            .good             (core_rst_n && res_valid[g] && !res_late[g] && !res_gap[g]),
+            .shot             (res_shot[g]),
+            .value_i          (res_i[VALUE_W*g+:VALUE_W]),
+            .value_q          (res_q[VALUE_W*g+:VALUE_W]),
+            .fold             (fold_reg[LINE]),
+            .fold_shot        (fold_shot_reg[LINE]),
             .add              (add_reg[LINE]),
-            .reduce           (fix[LINE]),
-            .reduce_other_base(fix_from_snapshot[LINE]),
-            .base             (snap_i_reg),
-            .operand          (fold_i_reg),
-            .sum              (closed_i)
+            .take             (take[LINE]),
+            .clear            (bank_clear[LINE]),
+            .fix              (fix[LINE]),
+            .fix_from_snapshot(fix_from_snapshot[LINE]),
+            .snap_i           (snap_i[SUM_W*g+:SUM_W]),
+            .snap_q           (snap_q[SUM_W*g+:SUM_W]),
+            .snap_windows     (snap_windows[COUNT_W*g+:COUNT_W])
         );
-
-        rqc_iq_fold #(
-            .SUM_W(SUM_W)
-        ) u_closed_q (
-            .clk              (clk),
-            .rst_n            (rst_n),
-            .restart          (take[LINE]),
-            .add              (add_reg[LINE]),
-            .reduce           (fix[LINE]),
-            .reduce_other_base(fix_from_snapshot[LINE]),
-            .base             (snap_q_reg),
-            .operand          (fold_q_reg),
-            .sum              (closed_q)
-        );
-
-        wire [COUNT_W-1:0] windows_base = fix_from_snapshot[LINE] ? snap_windows_reg : closed_windows_reg;
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            closed_windows_reg <= {COUNT_W{1'b0}};
-          end else if (take[LINE]) begin
-            closed_windows_reg <= add_reg[LINE] ? fold_windows_reg : {COUNT_W{1'b0}};
-          end else if (fix[LINE]) begin
-            closed_windows_reg <= windows_base - fold_windows_reg;
-          end else if (add_reg[LINE]) begin
-            closed_windows_reg <= closed_windows_reg + fold_windows_reg;
-          end
-        end
-
-        // Snapshot
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            snap_i_reg       <= {SUM_W{1'b0}};
-            snap_q_reg       <= {SUM_W{1'b0}};
-            snap_windows_reg <= {COUNT_W{1'b0}};
-          end else if (take[LINE]) begin
-            snap_i_reg       <= closed_i;
-            snap_q_reg       <= closed_q;
-            snap_windows_reg <= closed_windows_reg;
-          end
-        end
-
-        assign snap_i[SUM_W*g+:SUM_W] = snap_i_reg;
-        assign snap_q[SUM_W*g+:SUM_W] = snap_q_reg;
-        assign snap_windows[COUNT_W*g+:COUNT_W] = snap_windows_reg;
       end else begin : g_none
         assign snap_i[SUM_W*g+:SUM_W] = {SUM_W{1'b0}};
         assign snap_q[SUM_W*g+:SUM_W] = {SUM_W{1'b0}};

@@ -1,0 +1,176 @@
+`include "rqc_defs.vh"
+
+// IQ sums of one readout tone: the report register, two banks by shot parity,
+// the fold copy of the last bank a marker closed, the closed sums and the
+// snapshot. The line pulses that move sums between them come from
+// rqc_iq_sums.
+module rqc_iq_tone #(
+    parameter integer VALUE_W = `RQC_ACQ_ACC_W,
+    parameter integer SUM_W   = `RQC_STATS_IQ_SUM_W,
+    parameter integer COUNT_W = `RQC_STATS_COUNT_W
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    // report
+    input  wire               good,
+    input  wire               shot,
+    input  wire [VALUE_W-1:0] value_i,
+    input  wire [VALUE_W-1:0] value_q,
+    // line pulses
+    input  wire               fold,
+    input  wire               fold_shot,
+    input  wire               add,
+    input  wire               take,
+    input  wire               clear,
+    input  wire               fix,
+    input  wire               fix_from_snapshot,
+    // snapshot
+    output reg  [  SUM_W-1:0] snap_i,
+    output reg  [  SUM_W-1:0] snap_q,
+    output reg  [COUNT_W-1:0] snap_windows
+);
+
+  localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+
+  reg good_reg;
+  reg shot_reg;
+  reg [VALUE_W-1:0] value_i_reg;
+  reg [VALUE_W-1:0] value_q_reg;
+  reg [COUNT_W-1:0] bank_windows_reg[0:1];
+  reg [SUM_W-1:0] fold_i_reg;
+  reg [SUM_W-1:0] fold_q_reg;
+  reg [COUNT_W-1:0] fold_windows_reg;
+  reg [COUNT_W-1:0] closed_windows_reg;
+  wire [SUM_W-1:0] bank_i[0:1];
+  wire [SUM_W-1:0] bank_q[0:1];
+  wire [SUM_W-1:0] closed_i;
+  wire [SUM_W-1:0] closed_q;
+
+  // Registered report
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      good_reg <= 1'b0;
+    end else begin
+      good_reg <= good;
+    end
+    if (good) begin
+      shot_reg    <= shot;
+      value_i_reg <= value_i;
+      value_q_reg <= value_q;
+    end
+  end
+
+  // Banks by shot parity
+  genvar p;
+
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_bank
+      wire bank_add = good_reg && shot_reg == p;
+      wire bank_restart = (fold && fold_shot == p) || clear;
+
+      rqc_iq_acc #(
+          .VALUE_W(VALUE_W),
+          .SUM_W  (SUM_W)
+      ) u_sum_i (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .add    (bank_add),
+          .restart(bank_restart),
+          .value  (value_i_reg),
+          .sum    (bank_i[p])
+      );
+
+      rqc_iq_acc #(
+          .VALUE_W(VALUE_W),
+          .SUM_W  (SUM_W)
+      ) u_sum_q (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .add    (bank_add),
+          .restart(bank_restart),
+          .value  (value_q_reg),
+          .sum    (bank_q[p])
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          bank_windows_reg[p] <= {COUNT_W{1'b0}};
+        end else if (bank_restart) begin
+          bank_windows_reg[p] <= {{(COUNT_W - 1) {1'b0}}, bank_add};
+        end else if (bank_add) begin
+          bank_windows_reg[p] <= bank_windows_reg[p] + ONE;
+        end
+      end
+    end
+  endgenerate
+
+  // Fold copy of the bank a marker closes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fold_i_reg       <= {SUM_W{1'b0}};
+      fold_q_reg       <= {SUM_W{1'b0}};
+      fold_windows_reg <= {COUNT_W{1'b0}};
+    end else if (fold) begin
+      fold_i_reg       <= bank_i[fold_shot];
+      fold_q_reg       <= bank_q[fold_shot];
+      fold_windows_reg <= bank_windows_reg[fold_shot];
+    end
+  end
+
+  // Closed sums
+  rqc_iq_fold #(
+      .SUM_W(SUM_W)
+  ) u_closed_i (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .restart          (take),
+      .add              (add),
+      .reduce           (fix),
+      .reduce_other_base(fix_from_snapshot),
+      .base             (snap_i),
+      .operand          (fold_i_reg),
+      .sum              (closed_i)
+  );
+
+  rqc_iq_fold #(
+      .SUM_W(SUM_W)
+  ) u_closed_q (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .restart          (take),
+      .add              (add),
+      .reduce           (fix),
+      .reduce_other_base(fix_from_snapshot),
+      .base             (snap_q),
+      .operand          (fold_q_reg),
+      .sum              (closed_q)
+  );
+
+  wire [COUNT_W-1:0] windows_base = fix_from_snapshot ? snap_windows : closed_windows_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      closed_windows_reg <= {COUNT_W{1'b0}};
+    end else if (take) begin
+      closed_windows_reg <= add ? fold_windows_reg : {COUNT_W{1'b0}};
+    end else if (fix) begin
+      closed_windows_reg <= windows_base - fold_windows_reg;
+    end else if (add) begin
+      closed_windows_reg <= closed_windows_reg + fold_windows_reg;
+    end
+  end
+
+  // Snapshot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_i       <= {SUM_W{1'b0}};
+      snap_q       <= {SUM_W{1'b0}};
+      snap_windows <= {COUNT_W{1'b0}};
+    end else if (take) begin
+      snap_i       <= closed_i;
+      snap_q       <= closed_q;
+      snap_windows <= closed_windows_reg;
+    end
+  end
+
+endmodule
