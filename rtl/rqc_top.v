@@ -206,7 +206,9 @@ module rqc_top #(
   wire [            `RQC_NUM_QUBITS-1:0] res_first;
   wire [          `RQC_NUM_QUBITS*8-1:0] res_mask;
   wire [            `RQC_NUM_QUBITS-1:0] res_credit;
+  wire [            `RQC_NUM_QUBITS-1:0] res_shot;
   wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker;
+  wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker_shot;
   wire [         `RQC_NUM_QUBITS*16-1:0] result_reg;
   wire [                            5:0] credits_free;
   wire                                   results_busy;
@@ -667,34 +669,36 @@ module rqc_top #(
 
   // Results
   rqc_results u_results (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .core_rst_n  (core_rst_n),
-      .res_valid   (res_valid),
-      .res_bit     (res_bit),
-      .res_late    (res_late),
-      .res_gap     (res_gap),
-      .res_time    (res_time),
-      .res_first   (res_first),
-      .res_mask    (res_mask),
-      .res_credit  (res_credit),
-      .res_marker  (res_marker),
-      .res_i       (res_i),
-      .res_q       (res_q),
-      .version     (version),
-      .credit_take (credit_take),
-      .core_state  (core_state),
-      .drained     (drained),
-      .rb_res_req  (rb_res_req),
-      .rb_we       (rb_we),
-      .rb_addr     (rb_addr),
-      .rb_wdata    (rb_wdata),
-      .rb_wstrb    (rb_wstrb),
-      .rb_res_ack  (rb_res_ack),
-      .rb_res_rdata(rb_res_rdata),
-      .result_reg  (result_reg),
-      .credits_free(credits_free),
-      .results_busy(results_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .core_rst_n     (core_rst_n),
+      .res_valid      (res_valid),
+      .res_bit        (res_bit),
+      .res_late       (res_late),
+      .res_gap        (res_gap),
+      .res_time       (res_time),
+      .res_first      (res_first),
+      .res_mask       (res_mask),
+      .res_credit     (res_credit),
+      .res_shot       (res_shot),
+      .res_marker     (res_marker),
+      .res_marker_shot(res_marker_shot),
+      .res_i          (res_i),
+      .res_q          (res_q),
+      .version        (version),
+      .credit_take    (credit_take),
+      .core_state     (core_state),
+      .drained        (drained),
+      .rb_res_req     (rb_res_req),
+      .rb_we          (rb_we),
+      .rb_addr        (rb_addr),
+      .rb_wdata       (rb_wdata),
+      .rb_wstrb       (rb_wstrb),
+      .rb_res_ack     (rb_res_ack),
+      .rb_res_rdata   (rb_res_rdata),
+      .result_reg     (result_reg),
+      .credits_free   (credits_free),
+      .results_busy   (results_busy)
   );
 
   // Power manager
