@@ -661,9 +661,9 @@ module rqc_top #(
       .res_first   (res_first),
       .res_mask    (res_mask),
       .res_credit  (res_credit),
-      .res_shot    (),
+      .res_shot       (res_shot),
       .res_marker  (res_marker),
-      .res_marker_shot(),
+      .res_marker_shot(res_marker_shot),
       .busy        (lane_busy[LANE_ACQ0+:`RQC_NUM_ACQ_LINES])
   );
 
