@@ -24,6 +24,8 @@ ENTRY_LEAD = 10
 LANE_LEAD = 8
 WAKE_LEAD = 8
 RESULT_LATENCY = 10
+# A muted window is shown no earlier than this many cycles after it leaves the arm stage
+MUTED_LATENCY = 5
 REBASE_LEAD = 48
 WINDOW_GAP = 16
 QUEUE_DEPTH = 32
@@ -55,6 +57,7 @@ class WindowInput:
     credit: int
     time: int
     line: int
+    shown: int = None
 
     @property
     def length(self):
@@ -123,7 +126,8 @@ class Timeline:
         self.queues = [deque() for _ in range(NUM_LANES)]
         self.arm = [[] for _ in range(NUM_LANES)]
         self.last_time = [None] * NUM_LANES
-        self.window_end = [None] * NUM_QUBITS
+        self.window_limit = [None] * NUM_QUBITS
+        self.window_shown = [None] * NUM_QUBITS
         self.pending = {}
         self.late_count = [0] * NUM_LANES
         self.unresolved_count = [0] * NUM_LANES
@@ -192,6 +196,10 @@ class Timeline:
         if event.type == EV_MARKER and self.arm[lane]:
             # A marker never passes an event queued before it, even one with a later time
             leave = max(leave, max(item.leave for item in self.arm[lane]))
+        if event.type == EV_WINDOW:
+            # nor a window an older window of one of its tones
+            older = [item.leave for item in self.arm[lane] if item.event.type == EV_WINDOW and item.event.tones & event.tones]
+            leave = max([leave] + [cycle + 1 for cycle in older])
         self.arm[lane].append(_Armed(event, cycle, leave, late))
         self.released.append((cycle, event, late))
         if late:
@@ -260,20 +268,30 @@ class Timeline:
         return passing
 
     def _window(self, cycle, lane, item, inputs):
+        """A window leaving in ``cycle``.
+
+        The gap rule goes by queued times and lengths against every earlier
+        window of the tone. A late or gap-muted window takes no samples and
+        is shown in RESULT from max(W + 10, leave + 5, previous shown + 1),
+        so every tone completes its windows in queue order.
+        """
         event = item.event
         line = lane - LANE_ACQ0
         length = max(event.win_len, MIN_WINDOW - 1) + 1
         first = mask_bits(event.tones)[0] if event.tones else 0
-        # A late window that leaves after its entry cycle starts that much later,
-        # and its gap, result and record go by the sample it starts at
-        start = 4 * (cycle + ENTRY_LEAD) + event.position
+        last_cycle = (event.time + length - 1) >> 2
         for tone in mask_bits(event.tones):
             qubit = 8 * line + tone
-            previous = self.window_end[qubit]
-            gap = previous is not None and start - (previous + 1) < WINDOW_GAP
+            limit = self.window_limit[qubit]
+            gap = limit is not None and event.time < limit
             if gap:
                 self.reports.append(Report("WINDOW_GAP", cycle, lane, qubit, event.time))
-            self.window_end[qubit] = start + length - 1
+            self.window_limit[qubit] = max(limit or 0, event.time + length + WINDOW_GAP)
+            shown = last_cycle + RESULT_LATENCY
+            if item.late or gap:
+                previous = self.window_shown[qubit]
+                shown = max(shown, cycle + MUTED_LATENCY, -1 if previous is None else previous + 1)
+            self.window_shown[qubit] = shown
             inputs.windows[qubit] = WindowInput(
                 pos=event.position,
                 len_m1=length - 1,
@@ -283,7 +301,7 @@ class Timeline:
                 first=int(tone == first),
                 mask=event.tones,
                 credit=event.win_credit,
-                time=start,
+                time=event.time,
                 line=line,
+                shown=shown,
             )
-

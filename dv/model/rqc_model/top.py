@@ -246,6 +246,7 @@ class TopModel:
         self.pulses = []
         self.windows = []
         self.window_queue = [deque() for _ in range(NUM_QUBITS)]
+        self.muted_results = {}
         self.markers_written = [0, 0]
         self.window_shots = [deque() for _ in range(NUM_QUBITS)]
         self.tight = []
@@ -420,17 +421,25 @@ class TopModel:
             for qubit, window in inputs.windows.items():
                 if window.line != line:
                     continue
-                windows[qubit - 8 * line] = dsp.WindowEvent(
-                    window.pos, window.len_m1, window.wstart, bool(window.late), bool(window.gap), bool(window.first), window.mask, bool(window.credit)
-                )
+                tone = qubit - 8 * line
+                if window.late or window.gap:
+                    # a muted window takes no samples and reports in the cycle before it is shown
+                    result = dsp.Result(tone, 0, bool(window.late), bool(window.gap), 0, 0, window.time,
+                                        bool(window.first), window.mask, bool(window.credit))
+                    self.muted_results.setdefault((line, window.shown - 1), []).append(result)
+                else:
+                    windows[tone] = dsp.WindowEvent(
+                        window.pos, window.len_m1, window.wstart, False, False, bool(window.first), window.mask, bool(window.credit)
+                    )
                 self.window_queue[qubit].append((window, self.window_shots[qubit].popleft()))
                 if window.first:
                     self.windows.append((cycle, window))
             marker = inputs.marker_counts.get(line, 0)
             adc = self.adc(cycle, line) if self.adc else [(0, 0)] * 4
             results = self.feedlines[line].step(adc, self.ro_lines[line].acc, self.ro_lines[line].freq, 4 * cycle, windows, marker)
+            results = sorted(results + self.muted_results.pop((line, cycle), []), key=lambda result: result.tone)
             self._results(line, results)
-            busy = busy or self.feedlines[line].busy
+            busy = busy or self.feedlines[line].busy or any(key[0] == line for key in self.muted_results)
 
         self.idle_cycles = 0 if busy else self.idle_cycles + 1
         self.cycle += 1
@@ -460,6 +469,8 @@ class TopModel:
         for result in results:
             qubit = 8 * line + result.tone
             window, shot = self.window_queue[qubit].popleft()
+            if result.time != window.time:
+                raise AssertionError(f"model: qubit {qubit} reports the window at {result.time} before the one at {window.time}")
             result.event_time = window.time
             result.shot = shot
             self.completed[qubit] += 1

@@ -138,6 +138,32 @@ def test_late_window_still_reaches_the_lane_flagged():
     assert presented[99].markers == {1}
 
 
+def shown(presented, qubit=0):
+    """(time, late, gap, cycle shown) of every window of ``qubit`` in the order presented."""
+    return [(item.time, item.late, item.gap, item.shown) for _, inputs in sorted(presented.items())
+            for tone, item in inputs.windows.items() if tone == qubit]
+
+
+def test_late_window_behind_a_long_one_keeps_its_order():
+    timeline, presented = run([(979, window(4000, length=1023)), (980, window(1000))], 1300)
+    assert shown(presented) == [(4000, 0, 0, 1265), (1000, 1, 1, 1266)]
+    assert presented[993].windows[0].time == 1000
+
+
+def test_late_window_completes_at_its_own_end_or_after_leaving():
+    near, near_presented = run([(1000 - 6, window(4000))], 1100)
+    far, far_presented = run([(1100 - 1, window(4000))], 1200)
+    assert shown(near_presented) == [(4000, 1, 0, 1017)]
+    assert shown(far_presented) == [(4000, 1, 0, 1106)]
+
+
+def test_on_time_window_after_a_late_one_is_judged_by_queued_times():
+    events = [(1060, window(4000, length=1023)), (1061, window(5040)), (1062, window(5100))]
+    timeline, presented = run(events, 1300)
+    assert shown(presented) == [(4000, 1, 0, 1265), (5040, 0, 0, 1277), (5100, 0, 0, 1292)]
+    assert [report.name for report in timeline.reports] == ["LATE"]
+
+
 def test_queue_depth_is_checked():
     events = [(0, pulse(0, 4000 + index)) for index in range(33)]
     timeline = Timeline(strict_depth=False)

@@ -136,7 +136,9 @@ def test_event_behind_its_predecessor_is_late():
     expected = TopModel(setup, sync_cycle=SYNC_CYCLE).run(CURSOR_START)
     assert expected.late_count[22] == 1
     assert expected.late_info == (CURSOR_START + 8, 22)
-    assert [(record.late, record.time) for record in expected.records] == [(1, CURSOR_START + 8), (0, CURSOR_START + 40)]
+    # It is also gap-muted on the same tone, so it reports after the window ahead of it, with its own time
+    assert [(record.late, record.gap, record.time) for record in expected.records] == [
+        (0, 0, CURSOR_START + 40), (1, 1, CURSOR_START + 8)]
     assert "LATE" in expected.errors
 
 
