@@ -614,8 +614,8 @@ Top level
    * - Shot boundaries right after result fetches, placed exactly from
        REBASE
      - ``top_random_host: random_rebase``
-   * - A window queued behind a later window is late, and its record and
-       gap go by the sample it starts at
+   * - A window queued behind a later window is late, takes no samples, and
+       its record carries its queued time
      - ``top_random_host: late_window_record``
    * - ``rst_n`` with a write and a read burst in flight and pulses playing:
        no transfer and zero outputs in reset, an address on both channels in
@@ -661,6 +661,27 @@ Top level
        chosen past the last marker, complete at the shots closed
      - ``top_stats: snapshot_of_drained_block``,
        ``snapshot_waits_until_drained``
+   * - A short window queued after a marker belongs to the next shot when it
+       reports while a longer window queued before the marker still runs,
+       with the marker's lead swept from long before to after the long
+       window's report, in records, shot bits, excited counts, histogram and
+       IQ sums, with snapshots taken while running
+     - ``top_faults: short_window_after_marker``
+   * - Windows queued before and after a marker at the marker's own time, the
+       later one shorter, as long or longer, on both feedlines
+     - ``top_faults: window_at_marker_time``
+   * - A core reset that drops a shot only one feedline had closed leaves
+       nothing of it in the snapshots after the reset and after a second
+       program that reuses its number
+     - ``top_faults: core_reset_half_closed_shot``
+   * - Late windows of 32 to 2,048 samples on one tone, alone and in pairs,
+       each followed by on-time windows: records, results and sequence
+       numbers in window order with queued times, no on-time window muted
+     - ``top_faults: late_windows_then_on_time``
+   * - After RUN, REBASE shows only the new program's boundaries while the
+       previous program's boundary, held for record credits over HALT, still
+       leaves
+     - ``top_faults: rebase_after_held_boundary``
 
 Latency is measured at the pins. A window's last sample is the last ADC
 sample it takes (cycle ``W``), and the pulse starts at its first non-zero DAC
@@ -713,6 +734,8 @@ next against the model.
      - ``top: bell_state``, ``top_errors: interrupt_of_other_rows`` (irq)
    * - DECERR
      - ``top_errors: busy_program_and_decerr``
+   * - LATE and SYNC_IGNORED in the cycle of the write that clears them
+     - ``top_faults: late_meets_its_clear``, ``sync_ignored_meets_its_clear``
 
 
 .. list-table::
@@ -729,6 +752,15 @@ next against the model.
 
 The top-level tests compile every checker, so the unit cover points are
 also counted there.
+
+An error event cannot be aimed at the cycle in which a host write reaches
+the registers from the pins, so the two clear tests sweep the write (or the
+SYNC edge) one cycle at a time across the event and read irq, with the bit's
+own IRQ_EN set, from the write on. Exactly one distance must keep the bit with
+irq never low. At every larger distance irq drops for as many cycles as the
+distance exceeds it, and at every smaller one the bit is cleared. LATE_INFO
+must show the swept event where the bit was kept or set again, and the next
+late event otherwise.
 
 The random programs come from a generator in ``dv/tests/top_random``. It
 builds a program block by block and keeps an estimate of how far the cursor

@@ -1,0 +1,571 @@
+"""Top-level tests of windows and markers in one shot, late windows, REBASE after RUN and clears that meet events."""
+
+import sys
+from pathlib import Path
+
+TESTS = Path(__file__).resolve().parents[1]
+for folder in ("top", "top_review", "top_stats", "top_reset"):
+    if str(TESTS / folder) not in sys.path:
+        sys.path.insert(0, str(TESTS / folder))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import ClockCycles, RisingEdge  # noqa: E402
+
+import host as hostlib  # noqa: E402
+from reset_bench import Top, setup_for, with_program  # noqa: E402
+from stats_bench import StatsBlock, StatsTopModel, shot_seed, stats_setup  # noqa: E402
+from test_top import adc_source  # noqa: E402
+from test_top_review import EPOCH, ConstantAdc, pulse_sync_pin  # noqa: E402
+from rqc_model import dsp  # noqa: E402
+from rqc_model.timeline import REBASE_LEAD  # noqa: E402
+from rqc_model.top import TopModel  # noqa: E402
+
+WATCHDOG_US = 400
+ALWAYS_ONE = 0x8000_0000
+LONG_WINDOW = 1024
+SHORT_WINDOW = 32
+# Next long window starts this far after the last one, past its end and the window gap
+SHOT_SPAN = LONG_WINDOW + 40
+REBASE = 0x078
+
+
+def shots_program(shots):
+    """Shots of ``(lead, long tones, short tones, offset)``.
+
+    Each shot opens a 1,024-sample window on the long tones, places the marker
+    ``lead`` samples later and a 32-sample window on the short tones
+    ``offset`` samples after the marker, queued after it. The program ends
+    without a marker after the last short window, so that window's shot stays
+    open.
+    """
+    lines = []
+    previous = None
+    for lead, long_mask, short_mask, offset in shots:
+        wait = 400 if previous is None else SHOT_SPAN - previous
+        lines += [
+            f"        QBUNDLE 1, wait {wait}",
+            f"          MEAS1K  0x{long_mask:04x}",
+            f"        ADDI    r5, r0, {lead}",
+            "        QWAITR  r5",
+            "        QSHOT",
+            f"        QBUNDLE 1, wait {offset}",
+            f"          MEAS    0x{short_mask:04x}",
+        ]
+        previous = lead + offset
+    lines.append("        HALT")
+    return "\n".join(lines) + "\n"
+
+
+def equal_program(shots):
+    """Shots of ``(before tones, after tones, opcode after)`` with both windows at the marker's own time."""
+    lines = []
+    wait = 400
+    for before_mask, after_mask, after_op in shots:
+        lines += [
+            f"        QBUNDLE 1, wait {wait}",
+            f"          MEAS    0x{before_mask:04x}",
+            "        QSHOT",
+            "        QBUNDLE 1, wait 0",
+            f"          {after_op:<7} 0x{after_mask:04x}",
+        ]
+        wait = SHOT_SPAN if after_op == "MEAS1K" else 100
+    lines.append("        HALT")
+    return "\n".join(lines) + "\n"
+
+
+class ShotBlock(StatsBlock):
+    """The statistics bench with whole weight envelopes, for windows past 64 samples."""
+
+    async def load(self, setup, weights=dsp.WEIGHT_SAMPLES):
+        await super().load(setup, weights)
+
+    async def run_and_check(self, setup, select, takes_while_running=0, record_limit=32):
+        await self.configure(select)
+        cursor = await self.run()
+        if takes_while_running:
+            rng = shot_seed(self.seed, "takes")
+            await self.snapshots_while_running(rng, takes_while_running, (300, 1500))
+        last = await self.finish()
+        expected = self.model(setup, cursor, last)
+        await self.request()
+        self.check_readings()
+        self.check_records("records", await self.records(), expected.records[:record_limit])
+        return expected
+
+
+def window_shots(expected, line, tones):
+    """Shot index of each expected record of ``line`` whose tone mask is ``tones``."""
+    return [record.shot for record in expected.records if record.line == line and record.tones == tones]
+
+
+# Window and marker in one shot
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def short_window_after_marker(dut):
+    """A short window queued after a marker reports while a longer one queued before it still runs.
+
+    On feedline 0, qubit 0 has a 1,024-sample window and qubit 1 a
+    32-sample window at the time of the marker that follows the long
+    window in the queue. The marker's lead is swept so that the short window
+    reports long before the long one, a few cycles before it, in the same
+    cycle and after it. Qubit 1 reads one in every window, so a short window
+    counted in the marker's closing shot shows in its excited count, the
+    histogram, its IQ sums (the last one stays open) and the records.
+    """
+    leads = [96, 512, 960, 976, 984, 986, 988, 989, 990, 991, 992, 993, 994, 995, 996, 998, 1000, 1008]
+    shots = [(lead, 0x0001, 0x0002, 0) for lead in leads]
+    setup = stats_setup(shots_program(shots))
+    setup.calibration.disc_thr[1] = ALWAYS_ONE
+    block = ShotBlock(dut, 1)
+    await block.bring_up(setup)
+    expected = await block.run_and_check(setup, [0, 1], takes_while_running=8)
+
+    block.faults.check("SHOT_COUNT", await block.shot_count(), len(leads))
+    block.faults.check("model: shots of the short windows", window_shots(expected, 0, 0x0002)[:12],
+                       list(range(1, 13)))
+    block.faults.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def window_at_marker_time(dut):
+    """Windows queued before and after a marker, all at the marker's own time.
+
+    The window after the marker is shorter, as long or longer than the one
+    before it, so it reports before, in the same cycle as or after the
+    marker passes. Both feedlines run the same pattern on different tones.
+    """
+    after_ops = ["MEAS", "MEAS", "MEAS1K", "MEAS", "MEAS1K", "MEAS"]
+    shots = []
+    for index, after_op in enumerate(after_ops):
+        before = 0x0101 << (index % 2)
+        after = 0x0404 << (index % 2)
+        shots.append((before, after, after_op))
+    setup = stats_setup(equal_program(shots))
+    for qubit in (2, 3, 10, 11):
+        setup.calibration.disc_thr[qubit] = ALWAYS_ONE
+    block = ShotBlock(dut, 2)
+    await block.bring_up(setup)
+    await block.run_and_check(setup, [0, 1, 2, 3, 8, 9, 10, 11])
+    block.faults.check("SHOT_COUNT", await block.shot_count(), len(shots))
+    block.faults.finish()
+
+
+# Core reset and a half-closed shot
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def core_reset_half_closed_shot(dut):
+    """A core reset drops a shot that feedline 0 has closed and feedline 1 has not.
+
+    Shot 0 closes on both feedlines. In shot 1 feedline 0's windows report
+    and its marker passes, while feedline 1's marker waits behind a
+    2,048-sample window. The core reset comes in that window. Snapshots
+    after the reset and after a second program, whose first shot reuses
+    number 1, must show nothing of the dropped shot.
+    """
+    first = """
+            QBUNDLE 2, wait 400
+              MEAS    0x0003
+              MEAS    0x0300
+            QSHOT
+            QBUNDLE 2, wait 200
+              MEAS    0x0003
+              MEAS2K  0x0100
+            QSHOT
+            HALT
+    """
+    second = """
+            QBUNDLE 2, wait 400
+              MEAS    0x0003
+              MEAS    0x0300
+            QSHOT
+            HALT
+    """
+    setup = stats_setup(first)
+    for qubit in (1, 9):
+        setup.calibration.disc_thr[qubit] = ALWAYS_ONE
+    block = ShotBlock(dut, 3)
+    await block.bring_up(setup)
+    await block.configure([0, 1, 8, 9])
+    host = block.host
+    shots_before = await block.shot_count()
+
+    # Core reset once feedline 0 has closed shot 1
+    cursor = await block.run()
+    await block.wait_timebase((cursor >> 2) + (600 + 64) // 4 + 40)
+    await host.set_csr(hostlib.CTRL, hostlib.CTRL_CORE_RESET)
+    reset_cycle = block.bench.timebase_cycle(block.bench.cycle)
+    await host.set_csr(hostlib.CTRL, 0)
+    if reset_cycle >= (cursor + 600 + 2048) >> 2:
+        block.faults.add(f"core reset in timebase cycle {reset_cycle}, after feedline 1's long window")
+    model = StatsTopModel(setup, block.stats, adc=adc_source(block.bench), sync_cycle=block.bench.epoch >> 2)
+    early = model.run(cursor, end_cycle=reset_cycle - 1)
+    block.faults.check("model: shots closed on each feedline before the reset", block.stats.line_count,
+                       [shots_before + 2, shots_before + 1])
+    block.stats.core_reset(reset_cycle)
+    block.faults.check("SHOT_COUNT after the core reset", await block.shot_count(), shots_before + 1)
+
+    await block.request()
+    block.check_readings()
+
+    # A second program closes shot 1 again
+    setup.program = stats_setup(second).program
+    await host.load_program(setup.program)
+    cursor = await block.run()
+    last = await block.finish()
+    later = block.model(setup, cursor, last)
+    await block.request()
+    block.check_readings()
+
+    records = await block.records()
+    block.check_records("records of the first program", records[:len(early.records)], early.records)
+    block.check_records("records of the second program", records[len(early.records):], later.records,
+                        shots=shots_before + 1)
+    block.faults.check("SHOT_COUNT after the second program", await block.shot_count(), shots_before + 2)
+    block.faults.finish()
+
+
+# Late windows
+
+
+def late_program(blocks):
+    """Blocks of late windows on qubit 1 followed by two on-time ones.
+
+    Each block measures qubit 0, fetches it, and then queues ``late`` (a
+    list of (opcode, offset)) at the fetched window's time plus offset, all in
+    the past by then. The on-time windows follow at ``on_time`` and 48
+    samples after it.
+    """
+    lines = []
+    wait = 400
+    for late, on_time in blocks:
+        lines += [f"        QBUNDLE 1, wait {wait}", "          MEAS    0x0001", "        FMR     r1, q0"]
+        cursor = 0
+        for opcode, offset in late:
+            lines += [f"        QBUNDLE 1, wait {offset - cursor}", f"          {opcode:<7} 0x0002"]
+            cursor = offset
+        lines += [
+            f"        QBUNDLE 1, wait {on_time - cursor}",
+            "          MEAS    0x0002",
+            "        QBUNDLE 1, wait 48",
+            "          MEAS    0x0002",
+        ]
+        wait = 400
+    lines.append("        HALT")
+    return "\n".join(lines) + "\n"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def late_windows_then_on_time(dut):
+    """Late windows of 32 to 2,048 samples on one tone, each followed by on-time windows.
+
+    The late windows are queued at a time already passed, so they take no
+    samples. The on-time windows start 16 samples after a late window's
+    queued end where that is still on time. Records, sequence numbers and
+    results must stay in window order with the queued times, and no on-time
+    window may be gap-muted.
+    """
+    blocks = [
+        ([("MEAS", 0)], 400),
+        ([("MEAS64", 0)], 400),
+        ([("MEAS1K", 0)], LONG_WINDOW + 16),
+        ([("MEAS2K", 0)], 2048 + 16),
+        ([("MEAS64", 0), ("MEAS", 80)], 400),
+        ([("MEAS1K", 0), ("MEAS", 8)], LONG_WINDOW + 16),
+    ]
+    setup = setup_for(late_program(blocks), weight_qubits=(0, 1))
+    setup.calibration.disc_thr[1] = ALWAYS_ONE
+    top = Top(dut)
+    top.bench.bridge = ConstantAdc((300, -200))
+    await top.bring_up(setup, weights=dsp.WEIGHT_SAMPLES)
+    before = await top.host.lane_counts()
+    cursor = await top.run()
+    last = await top.finish()
+    expected = top.expect(setup, cursor, last)
+    top.compare_dac(expected, top.run_cycle(cursor), last)
+
+    late_count = sum(len(late) for late, _ in blocks)
+    top.faults.check("model: late windows", expected.late_count[22], late_count)
+    top.faults.check("ERR", sorted(await top.errors()), sorted(expected.errors))
+    top.faults.check("model: ERR", sorted(expected.errors - {"HALT"}), ["LATE", "WINDOW_GAP"])
+    top.check_counts("run", before, await top.host.lane_counts(), expected)
+    top.faults.check("LATE_INFO", await top.host.csr(hostlib.LATE_INFO), expected.late_info[0] | 22 << 48)
+    await top.check_results("results", expected)
+    records = await top.records()
+    top.check_records("records", records, expected.records)
+    qubit_one = [(record.time - cursor, record.bits, record.late, record.gap) for record in expected.records
+                 if record.tones == 0x0002]
+    on_time = [record for record in qubit_one if not record[2]]
+    top.faults.check("model: on-time windows run", {(bits, gap) for _, bits, _, gap in on_time}, {(2, 0)})
+    top.faults.check("model: records of qubit 1", len(qubit_one), late_count + 2 * len(blocks))
+    top.faults.finish()
+
+
+# REBASE across HALT and RUN
+
+
+HELD_BOUNDARY = """
+        QBUNDLE 1, wait 400
+          MEAS    0x0001
+        QBUNDLE 1, wait 200
+          MEAS    0x0001
+        QSHOT
+        QBUNDLE 1, wait 100
+          X90     0x0001
+        QSHOT
+        HALT
+"""
+
+NEXT_RUN = """
+        QBUNDLE 1, wait 800
+          X90     0x0010
+        QSHOT
+        QBUNDLE 1, wait 100
+          X90     0x0010
+        HALT
+"""
+NEXT_BOUNDARY = 800
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def rebase_after_held_boundary(dut):
+    """A boundary held for record credits when the core halts, then RUN of a new program.
+
+    With RECORD_CFG at 31 and two records unread, the first program's
+    boundary waits in issue when it halts. After the next RUN, REBASE reads
+    CURSOR_START with count zero and then only the new program's boundary,
+    while the old boundaries leave once the host pops the records.
+    """
+    setup = setup_for(HELD_BOUNDARY, weight_qubits=(0,))
+    setup.record_reserve = 31
+    top = Top(dut)
+    await top.bring_up(setup)
+    host = top.host
+    shots = await top.shot_count()
+
+    await top.run()
+    await top.wait_state(hostlib.HALTED)
+    await ClockCycles(dut.clk, 400)
+    status = await host.csr(hostlib.STATUS)
+    top.faults.check("DRAINED with the boundary held", status >> 2 & 1, 0)
+    top.faults.check("records held before the next RUN", await top.record_count(), (2, 30))
+    # The markers may be written before issue waits for the credits
+    held = await top.shot_count()
+    if held not in (shots, shots + 1):
+        top.faults.add(f"SHOT_COUNT {held} with the first boundary held, {shots} before the program")
+
+    # Next program, RUN, then free the credits
+    following = with_program(setup, NEXT_RUN)
+    await host.load_program(following.program)
+    cursor = await top.run()
+    reads = [await host.csr(REBASE)]
+    records = await top.records()
+    freed = top.bench.timebase_cycle(top.bench.cycle)
+    if freed >= ((cursor + NEXT_BOUNDARY) >> 2) - REBASE_LEAD:
+        top.faults.add(f"the records were popped in timebase cycle {freed}, too late for the new boundary")
+    while await host.csr(hostlib.STATUS) & 3 != hostlib.HALTED:
+        reads.append(await host.csr(REBASE))
+    await top.finish()
+    reads.append(await host.csr(REBASE))
+
+    allowed = [cursor, (cursor + NEXT_BOUNDARY) | 1 << 48]
+    seen = sorted(set(reads), key=reads.index)
+    top.faults.check("REBASE values after the RUN, in order", [hex(value) for value in seen],
+                     [hex(value) for value in allowed])
+    top.faults.check("REBASE at the end", hex(reads[-1]), hex(allowed[-1]))
+    top.faults.check("record times", [record.time - (records[0].time if records else 0) for record in records],
+                     [0, 200])
+    top.faults.check("SHOT_COUNT after both programs", await top.shot_count(), shots + 3)
+    top.faults.finish()
+
+
+# An error event in the cycle of the write that clears its bit
+
+
+OBSERVE_CYCLES = 40
+
+
+def outcome(samples, write_cycle):
+    """What irq does from the write on: ("hold",), ("dip", low cycles) or ("fall",)."""
+    levels = [sample.irq for sample in samples if write_cycle <= sample.cycle < write_cycle + OBSERVE_CYCLES]
+    if len(levels) < OBSERVE_CYCLES:
+        return ("short trace",)
+    if all(levels):
+        return ("hold",)
+    first = levels.index(0)
+    if all(level == 0 for level in levels[first:]):
+        return ("fall",)
+    low = levels[first:].index(1)
+    if not all(levels[first + low:]):
+        return ("irq toggles", levels)
+    return ("dip", low)
+
+
+def meeting_point(faults, label, points):
+    """The distance (event cycle less write cycle, at the pins) at which the event meets the clear.
+
+    ``points`` is [(distance, outcome)]. An event that meets the write keeps
+    its bit with irq never low, an earlier one is cleared, a later one sets
+    the bit again after a dip as long as it comes after the meeting point.
+    Returns None, with a fault, when the points do not show that pattern.
+    """
+    faults.log.info(f"{label}: irq by distance from the write to the event: {sorted(points)}")
+    held = sorted({distance for distance, seen in points if seen == ("hold",)})
+    if len(held) != 1:
+        faults.add(f"{label}: {len(held)} distances keep the bit with no irq dip, expected one: {sorted(points)}")
+        return None
+    meet = held[0]
+    for distance, seen in sorted(points):
+        if distance < meet:
+            want = ("fall",)
+        elif distance > meet:
+            want = ("dip", distance - meet)
+        else:
+            want = ("hold",)
+        faults.check(f"{label}: irq with the event {distance} cycles after the write", seen, want)
+    present = {distance for distance, _ in points}
+    if not {meet - 1, meet + 1} <= present:
+        faults.add(f"{label}: the writes did not land on both sides of the meeting point {meet}: {sorted(present)}")
+    return meet
+
+
+async def write_when(top, address, value, cycle):
+    """Write in bench cycle ``cycle`` or later; return the cycle of its W beat."""
+    while top.bench.cycle < cycle:
+        await RisingEdge(top.dut.clk)
+    mark = top.ports.mark()
+    await top.host.write64(address, value)
+    beats = top.ports.transfers("w", mark)
+    return beats[0].cycle
+
+
+MEETS_LATE = """
+        QBUNDLE 2, wait 0
+          MEAS    0x0001
+          MEAS    0x0001
+        FMR     r1, q0
+        QBUNDLE 1, wait 0
+          X90     0x0002
+        QBUNDLE 1, wait 600
+          MEAS    0x0001
+        FMR     r1, q0
+        QBUNDLE 1, wait 0
+          X90     0x0010
+        QBUNDLE 1, wait 600
+          MEAS    0x0001
+        FMR     r1, q0
+        QBUNDLE 1, wait 0
+          X90     0x0100
+        HALT
+"""
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def late_meets_its_clear(dut):
+    """A write clearing ERR.LATE swept one cycle at a time across a late event.
+
+    Three late pulses on lanes 0, 1 and 2 come from bundles at the cursor
+    after a fetch. The first sets LATE before the sweep, the write to ERR
+    (LATE and DUP_QUBIT) is aimed at the second, and the third comes long
+    after. At the meeting point LATE stays set, irq never drops and
+    LATE_INFO keeps the second event. Writes before the event leave a dip
+    as long as their distance, writes after it clear LATE, so LATE_INFO
+    then shows the third event. DUP_QUBIT, set at the start, is cleared by
+    every write.
+    """
+    setup = setup_for(MEETS_LATE, weight_qubits=(0,))
+    top = Top(dut)
+    await top.bring_up(setup)
+    host = top.host
+    late_bit = 1 << hostlib.ERR_NAMES.index("LATE")
+    clear = late_bit | 1 << hostlib.ERR_NAMES.index("DUP_QUBIT")
+    await host.set_csr(hostlib.IRQ_EN, late_bit)
+
+    # A first run finds the second event's irq edge after the RUN's W beat
+    mark = top.ports.mark()
+    cursor = await top.run()
+    run_beat = top.ports.transfers("w", mark)[0].cycle
+    await top.wait_timebase((cursor >> 2) + 100)
+    cleared = await write_when(top, hostlib.CSR + hostlib.ERR, late_bit, top.bench.cycle)
+    await top.finish()
+    trace = [sample for sample in top.ports.since(mark) if sample.cycle > cleared]
+    rise = next((after.cycle for before, after in zip(trace, trace[1:]) if not before.irq and after.irq), None)
+    if rise is None:
+        top.faults.add("no irq edge from the second late event")
+        top.faults.finish()
+        return
+    latency = await write_when(top, hostlib.CSR + hostlib.IRQ_EN, late_bit, top.bench.cycle + 2) - top.bench.cycle
+    event = rise - run_beat
+    model = TopModel(setup, sync_cycle=top.bench.epoch >> 2)
+    model.run(cursor)
+    lates = [(report.time - cursor, report.lane) for report in model.timeline.reports if report.name == "LATE"]
+    top.faults.check("model: late events (time after CURSOR_START, lane)", [lane for _, lane in lates], [0, 1, 2])
+
+    points = []
+    info = {}
+    for offset in range(-7, 5):
+        await host.clear_errors()
+        mark = top.ports.mark()
+        cursor = await top.run()
+        run_beat = top.ports.transfers("w", mark)[0].cycle
+        beat = await write_when(top, hostlib.CSR + hostlib.ERR, clear, run_beat + event + offset + latency)
+        await ClockCycles(dut.clk, OBSERVE_CYCLES)
+        seen = outcome(top.ports.since(mark), beat)
+        errors = hostlib.err_names(await host.csr(hostlib.ERR))
+        if "DUP_QUBIT" in errors:
+            top.faults.add(f"DUP_QUBIT still set after the write in bench cycle {beat}")
+        await top.finish()
+        distance = run_beat + event - beat
+        points.append((distance, seen))
+        late_info = await host.csr(hostlib.LATE_INFO)
+        info[distance] = ((late_info & (1 << 48) - 1) - cursor, late_info >> 48)
+    meet = meeting_point(top.faults, "LATE", points)
+    if meet is not None and len(lates) == 3:
+        for distance, value in sorted(info.items()):
+            want = lates[1] if distance >= meet else lates[2]
+            top.faults.check(f"LATE_INFO (time after CURSOR_START, lane) with the event {distance} cycles after the write",
+                             value, want)
+    top.faults.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def sync_ignored_meets_its_clear(dut):
+    """A SYNC edge ignored by a running core, swept one cycle at a time across the write clearing SYNC_IGNORED."""
+    setup = setup_for("""
+            QBUNDLE 1, wait 4000
+              X90     0x0001
+    spin:   BEQ     r0, r0, spin
+    """)
+    top = Top(dut)
+    await top.bring_up(setup)
+    host = top.host
+    ignored = 1 << hostlib.ERR_NAMES.index("SYNC_IGNORED")
+    await host.set_csr(hostlib.IRQ_EN, ignored)
+    await top.run()
+    await host.arm_sync(EPOCH)
+    latency = await write_when(top, hostlib.CSR + hostlib.IRQ_EN, ignored, top.bench.cycle + 2) - top.bench.cycle
+
+    points = []
+    for offset in range(-6, 7):
+        await pulse_sync_pin(top.bench)
+        mark = top.ports.mark()
+        start = top.bench.cycle + 12
+        task = cocotb.start_soon(write_when(top, hostlib.CSR + hostlib.ERR, ignored, start))
+        while top.bench.cycle < start + latency + offset:
+            await RisingEdge(dut.clk)
+        top.bench._sync_request = True
+        kept = (top.bench.sync_cycle, top.bench.epoch)
+        while top.bench._sync_request:
+            await RisingEdge(dut.clk)
+        edge = top.bench.sync_cycle - 2
+        top.bench.sync_cycle, top.bench.epoch = kept
+        beat = await task
+        await ClockCycles(dut.clk, OBSERVE_CYCLES)
+        points.append((edge - beat, outcome(top.ports.since(mark), beat)))
+        status = await host.csr(hostlib.STATUS)
+        top.faults.check("SYNC_ARMED after an ignored edge", status >> 4 & 1, 1)
+    meeting_point(top.faults, "SYNC_IGNORED", points)
+    await host.set_csr(hostlib.CTRL, hostlib.CTRL_STOP)
+    await top.finish()
+    top.faults.finish()
