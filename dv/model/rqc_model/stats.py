@@ -95,6 +95,7 @@ class Stats:
         self.closed = []  # (bits, bin) per closed shot, by shot number
         self.lost_on = [set() for _ in range(LINES)]
         self.window_log = []  # (cycle, qubit, shot, i, q) of every summed window
+        self.carry_log = []  # windows of dropped shots that the next snapshot keeps
         self.history_cycles = []
         self.history = []
         self.last_end = 0
@@ -175,8 +176,22 @@ class Stats:
         self.cycle += 1
 
     def core_reset(self):
-        """One core reset: open shots and shots closed on one feedline only are dropped."""
+        """One core reset: open shots and shots closed on one feedline only are dropped.
+
+        Their windows leave the IQ sums as well, except that a feedline can
+        take back only the last shot it closed: windows of its earlier dropped
+        shots stay and count in the next snapshot to complete.
+        """
         kept = self.shot_count
+        kept_log = []
+        for entry in self.window_log:
+            _, qubit, shot, _, _ = entry
+            count = self.line_count[qubit // TONES]
+            if shot < kept:
+                kept_log.append(entry)
+            elif shot < count - 1:
+                self.carry_log.append(entry)
+        self.window_log = kept_log
         for line in range(LINES):
             for shot in [s for s in self.line_bits[line] if s >= kept]:
                 del self.line_bits[line][shot]
@@ -227,12 +242,13 @@ class Stats:
             expected.bins[number] = expected.bins.get(number, 0) + 1
             for qubit in range(QUBITS):
                 expected.excited[qubit] += bits >> qubit & 1
-        for _, qubit, shot, i, q in self.window_log:
-            if self.last_end <= shot < end:
-                expected.sum_i[qubit] = (expected.sum_i[qubit] + i) & SUM_MASK
-                expected.sum_q[qubit] = (expected.sum_q[qubit] + q) & SUM_MASK
-                expected.windows[qubit] += 1
+        counted = [entry for entry in self.window_log if self.last_end <= entry[2] < end]
+        for _, qubit, _, i, q in counted + self.carry_log:
+            expected.sum_i[qubit] = (expected.sum_i[qubit] + i) & SUM_MASK
+            expected.sum_q[qubit] = (expected.sum_q[qubit] + q) & SUM_MASK
+            expected.windows[qubit] += 1
         self.window_log = [entry for entry in self.window_log if entry[2] >= end]
+        self.carry_log = []
         self.last_end = end
         expected.counted &= COUNT_MASK
         expected.lost &= COUNT_MASK
