@@ -90,3 +90,17 @@ def test_core_reset_drops_one_sided_and_open_shots():
     assert stats.line_count == [1, 1] and stats.open_bits == [0, 0]
     stats.step({}, (0, 1))
     assert [bits for bits, _ in stats.closed] == [0, 0]
+
+
+def test_core_reset_leaves_no_sum_of_a_dropped_shot():
+    stats = Stats()
+    stats.configure([1], 1)
+    stats.step({0: Report(i=3, q=4), 8: Report(i=1, q=1)}, (0, 1))
+    stats.step({1: Report(bit=1, i=100, q=-100)}, (0,))
+    stats.core_reset()
+    stats.step({1: Report(bit=0, i=7, q=8), 9: Report(i=2, q=2)}, (0, 1))
+    first = stats.snapshot(stats.cycle, 1)
+    second = stats.snapshot(stats.cycle, 2)
+    assert (first.sum_i[0], first.sum_i[8], first.windows[1]) == (3, 1, 0)
+    assert (second.sum_i[1], second.sum_q[1], second.windows[1]) == (7, 8, 1)
+    assert second.excited[1] == 0 and (second.bin(0), second.bin(1)) == (1, 0)
