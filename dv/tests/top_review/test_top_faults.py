@@ -203,7 +203,9 @@ async def core_reset_half_closed_shot(dut):
     early = model.run(cursor, end_cycle=reset_cycle - 1)
     block.faults.check("model: shots closed on each feedline before the reset", block.stats.line_count,
                        [shots_before + 2, shots_before + 1])
-    block.stats.core_reset(reset_cycle)
+    block.stats.cycle = reset_cycle
+    block.stats.core_reset()
+    block.stats.step(drained=True)
     block.faults.check("SHOT_COUNT after the core reset", await block.shot_count(), shots_before + 1)
 
     await block.request()
