@@ -368,8 +368,16 @@ async def rebase_after_held_boundary(dut):
         top.faults.add(f"the records were popped in timebase cycle {freed}, too late for the new boundary")
     while await host.csr(hostlib.STATUS) & 3 != hostlib.HALTED:
         reads.append(await host.csr(REBASE))
-    await top.finish()
+    last = await top.finish()
     reads.append(await host.csr(REBASE))
+
+    # The new program plays on XY line 1 from its own CURSOR_START, the old one only on line 0
+    expected = top.expect(following, cursor, last)
+    for cycle in range(top.run_cycle(cursor), last + 1):
+        want = expected.dac_word("xy", 1, top.bench.timebase_cycle(cycle))
+        if top.bench.xy_word(cycle, 1) != want:
+            top.faults.add(f"XY line 1 in bench cycle {cycle} differs from the new program's model")
+            break
 
     allowed = [cursor, (cursor + NEXT_BOUNDARY) | 1 << 48]
     seen = sorted(set(reads), key=reads.index)
@@ -549,7 +557,7 @@ async def sync_ignored_meets_its_clear(dut):
     latency = await write_when(top, hostlib.CSR + hostlib.IRQ_EN, ignored, top.bench.cycle + 2) - top.bench.cycle
 
     points = []
-    for offset in range(-6, 7):
+    for offset in range(-2, 11):
         await pulse_sync_pin(top.bench)
         mark = top.ports.mark()
         start = top.bench.cycle + 12
