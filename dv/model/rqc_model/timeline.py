@@ -288,6 +288,8 @@ class Timeline:
                 self.reports.append(Report("WINDOW_GAP", cycle, lane, qubit, event.time))
             self.window_limit[qubit] = max(limit or 0, event.time + length + WINDOW_GAP)
             shown = last_cycle + RESULT_LATENCY
+            if not (item.late or gap) and cycle != event.cycle - ENTRY_LEAD:
+                raise AssertionError(f"model: window at {event.time} on qubit {qubit} runs but leaves in cycle {cycle}")
             if item.late or gap:
                 previous = self.window_shown[qubit]
                 shown = max(shown, cycle + MUTED_LATENCY, -1 if previous is None else previous + 1)
