@@ -154,55 +154,57 @@ async def window_at_marker_time(dut):
 # Core reset and a half-closed shot
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def core_reset_half_closed_shot(dut):
-    """A core reset drops a shot that feedline 0 has closed and feedline 1 has not.
+HALF_CLOSED = """
+        QBUNDLE 2, wait 400
+          MEAS    0x0003
+          MEAS    0x0300
+        QSHOT
+        QBUNDLE 2, wait 200
+          MEAS    0x0003
+          MEAS2K  0x0100
+        QSHOT
+"""
+# Feedline 1's long window starts this far after CURSOR_START
+HELD_FROM = 600
+SHOT_AGAIN = """
+        QBUNDLE 2, wait 400
+          MEAS    0x0003
+          MEAS    0x0300
+        QSHOT
+        HALT
+"""
 
-    Shot 0 closes on both feedlines. In shot 1 feedline 0's windows report
-    and its marker passes, while feedline 1's marker waits behind a
-    2,048-sample window. The core reset comes in that window. Snapshots
-    after the reset and after a second program, whose first shot reuses
-    number 1, must show nothing of the dropped shot.
+
+async def core_reset_ahead(dut, ahead, seed):
+    """Feedline 0 closes ``ahead`` shots past shot 0 while feedline 1's marker waits, then a core reset.
+
+    A snapshot is taken after the reset and another after a second program,
+    whose first shot reuses the first dropped number, and every record is
+    checked.
     """
-    first = """
-            QBUNDLE 2, wait 400
-              MEAS    0x0003
-              MEAS    0x0300
-            QSHOT
-            QBUNDLE 2, wait 200
-              MEAS    0x0003
-              MEAS2K  0x0100
-            QSHOT
-            HALT
-    """
-    second = """
-            QBUNDLE 2, wait 400
-              MEAS    0x0003
-              MEAS    0x0300
-            QSHOT
-            HALT
-    """
-    setup = stats_setup(first)
+    program = HALF_CLOSED + "".join("        QBUNDLE 1, wait 200\n          MEAS    0x0003\n        QSHOT\n"
+                                    for _ in range(ahead - 1)) + "        HALT\n"
+    setup = stats_setup(program)
     for qubit in (1, 9):
         setup.calibration.disc_thr[qubit] = ALWAYS_ONE
-    block = ShotBlock(dut, 3)
+    block = ShotBlock(dut, seed)
     await block.bring_up(setup)
     await block.configure([0, 1, 8, 9])
     host = block.host
     shots_before = await block.shot_count()
 
-    # Core reset once feedline 0 has closed shot 1
+    # Core reset once feedline 0 has closed its shots
     cursor = await block.run()
-    await block.wait_timebase((cursor >> 2) + (600 + 64) // 4 + 40)
+    await block.wait_timebase((cursor >> 2) + (HELD_FROM + 200 * (ahead - 1) + 64) // 4 + 40)
     await host.set_csr(hostlib.CTRL, hostlib.CTRL_CORE_RESET)
     reset_cycle = block.bench.timebase_cycle(block.bench.cycle)
     await host.set_csr(hostlib.CTRL, 0)
-    if reset_cycle >= (cursor + 600 + 2048) >> 2:
+    if reset_cycle >= (cursor + HELD_FROM + 2048) >> 2:
         block.faults.add(f"core reset in timebase cycle {reset_cycle}, after feedline 1's long window")
     model = StatsTopModel(setup, block.stats, adc=adc_source(block.bench), sync_cycle=block.bench.epoch >> 2)
     early = model.run(cursor, end_cycle=reset_cycle - 1)
     block.faults.check("model: shots closed on each feedline before the reset", block.stats.line_count,
-                       [shots_before + 2, shots_before + 1])
+                       [shots_before + 1 + ahead, shots_before + 1])
     block.stats.cycle = reset_cycle
     block.stats.core_reset()
     block.stats.step(drained=True)
@@ -212,7 +214,7 @@ async def core_reset_half_closed_shot(dut):
     block.check_readings()
 
     # A second program closes shot 1 again
-    setup.program = stats_setup(second).program
+    setup.program = stats_setup(SHOT_AGAIN).program
     await host.load_program(setup.program)
     cursor = await block.run()
     last = await block.finish()
@@ -226,6 +228,22 @@ async def core_reset_half_closed_shot(dut):
                         shots=shots_before + 1)
     block.faults.check("SHOT_COUNT after the second program", await block.shot_count(), shots_before + 2)
     block.faults.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def core_reset_half_closed_shot(dut):
+    """A core reset drops shot 1, which feedline 0 has closed and feedline 1 has not.
+
+    Feedline 1's marker waits behind a 2,048-sample window, in which the
+    core reset comes. Neither snapshot may show anything of the dropped shot.
+    """
+    await core_reset_ahead(dut, 1, 3)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def core_reset_two_shots_ahead(dut):
+    """As above with feedline 0 two shots ahead: shot 1's windows stay in the IQ sums of the next snapshot."""
+    await core_reset_ahead(dut, 2, 4)
 
 
 # Late windows
