@@ -24,9 +24,15 @@ WATCHDOG_US = 400
 ALWAYS_ONE = 0x8000_0000
 LONG_WINDOW = 1024
 SHORT_WINDOW = 32
+FIRST_WAIT = 400
 # Next long window starts this far after the last one, past its end and the window gap
 SHOT_SPAN = LONG_WINDOW + 40
 REBASE = 0x078
+
+
+def long_starts(shots):
+    """Start of each shot's long window after CURSOR_START; the sample position steps by one a shot."""
+    return [FIRST_WAIT + index * SHOT_SPAN + index % 4 for index in range(len(shots))]
 
 
 def shots_program(shots):
@@ -39,9 +45,10 @@ def shots_program(shots):
     open.
     """
     lines = []
-    previous = None
-    for lead, long_mask, short_mask, offset in shots:
-        wait = 400 if previous is None else SHOT_SPAN - previous
+    cursor = 0
+    for start, (lead, long_mask, short_mask, offset) in zip(long_starts(shots), shots):
+        wait = start - cursor
+        cursor = start + lead + offset
         lines += [
             f"        QBUNDLE 1, wait {wait}",
             f"          MEAS1K  0x{long_mask:04x}",
@@ -51,7 +58,6 @@ def shots_program(shots):
             f"        QBUNDLE 1, wait {offset}",
             f"          MEAS    0x{short_mask:04x}",
         ]
-        previous = lead + offset
     lines.append("        HALT")
     return "\n".join(lines) + "\n"
 
@@ -59,7 +65,7 @@ def shots_program(shots):
 def equal_program(shots):
     """Shots of ``(before tones, after tones, opcode after)`` with both windows at the marker's own time."""
     lines = []
-    wait = 400
+    wait = FIRST_WAIT
     for before_mask, after_mask, after_op in shots:
         lines += [
             f"        QBUNDLE 1, wait {wait}",
@@ -122,8 +128,16 @@ async def short_window_after_marker(dut):
     expected = await block.run_and_check(setup, [0, 1], takes_while_running=8)
 
     block.faults.check("SHOT_COUNT", await block.shot_count(), len(leads))
-    block.faults.check("model: shots of the short windows", window_shots(expected, 0, 0x0002)[:12],
-                       list(range(1, 13)))
+    # Records stop at the FIFO's 32 credits
+    short = window_shots(expected, 0, 0x0002)
+    block.faults.check("model: shots of the short windows with a record", short, list(range(1, len(short) + 1)))
+
+    # Short window's last ADC cycle against the long one's, both report ten cycles later
+    order = set()
+    for start, lead in zip(long_starts(shots), leads):
+        difference = (start + lead + SHORT_WINDOW - 1 >> 2) - (start + LONG_WINDOW - 1 >> 2)
+        order.add((difference > 0) - (difference < 0))
+    block.faults.check("short windows reporting before, with and after the long ones", order, {-1, 0, 1})
     block.faults.finish()
 
 
@@ -258,9 +272,8 @@ def late_program(blocks):
     samples after it.
     """
     lines = []
-    wait = 400
     for late, on_time in blocks:
-        lines += [f"        QBUNDLE 1, wait {wait}", "          MEAS    0x0001", "        FMR     r1, q0"]
+        lines += [f"        QBUNDLE 1, wait {FIRST_WAIT}", "          MEAS    0x0001", "        FMR     r1, q0"]
         cursor = 0
         for opcode, offset in late:
             lines += [f"        QBUNDLE 1, wait {offset - cursor}", f"          {opcode:<7} 0x0002"]
@@ -271,7 +284,6 @@ def late_program(blocks):
             "        QBUNDLE 1, wait 48",
             "          MEAS    0x0002",
         ]
-        wait = 400
     lines.append("        HALT")
     return "\n".join(lines) + "\n"
 
