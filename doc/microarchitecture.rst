@@ -648,6 +648,13 @@ three words (RAM output and two hold registers, with their addresses), which
 covers a new pulse's first word being followed by the cut pulse's last read
 and the next pulse's first read before its second cycle plays.
 
+A bank is selected only for the host or for a word that a live position
+takes in the select stage, one cycle after a registered read and two after
+an event-cycle read. The registered read that brings a pulse's last word
+comes in the cycle after the last plan, when ``play_active_reg`` may already
+be low, so a select rule tied to the pulse state is too narrow. The bound
+checker follows every read to the select stage instead.
+
 The reads cannot keep up with pulses that start in consecutive cycles on one
 tone (six- and two-sample pulses in turn need 2.5 words a cycle), so a pulse
 whose start cycle is the cycle after the start cycle of the previous pulse on

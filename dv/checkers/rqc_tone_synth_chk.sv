@@ -81,6 +81,43 @@ module rqc_tone_player_chk (
     else $error("tone player: two reads queued for bank %0d", b);
   end
 
+  // Every bank read other than the host's delivers a word that a live
+  // position of the select stage takes. A prefetch is taken two cycles later
+  // and a registered read one cycle later, which may be after the pulse has
+  // stopped playing, so the check follows the word and not the pulse state.
+  function automatic logic word_used(input logic [7:0] addr, input logic bank,
+                                     input logic [3:0] live, input logic [35:0] words);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < 4; k++) hit |= live[k] && (words[k*9+:9] == {addr, bank});
+    return hit;
+  endfunction
+
+  for (genvar b = 0; b < 2; b++) begin : g_use
+    logic       read_last;
+    logic [7:0] read_last_addr;
+    logic       read_due;
+    logic [7:0] read_due_addr;
+
+    always_ff @(posedge lane_clk) begin
+      if (!core_rst_n) begin
+        read_last <= 1'b0;
+        read_due  <= 1'b0;
+      end else begin
+        read_last <= bank_cs[b] && !bank_we[b] && !host_hit[b];
+        read_last_addr <= b ? bank_addr_1 : bank_addr_0;
+        read_due <= read_last && !word_used(read_last_addr, b[0], select_live_reg, select_word_reg);
+        read_due_addr <= read_last_addr;
+      end
+    end
+
+    a_read_used :
+    assert property (@(posedge lane_clk) disable iff (!core_rst_n) read_due |-> word_used(
+        read_due_addr, b[0], select_live_reg, select_word_reg
+    ))
+    else $error("tone player: bank %0d read a word that no position takes", b);
+  end
+
   // The host only reaches the banks while nothing plays
   a_host_idle :
   assert property (@(posedge lane_clk) disable iff (!core_rst_n)
