@@ -263,3 +263,12 @@ unit testbench as one-off cases, which are not in the suite.
        registered, so the clear and the event meet in one cycle.
      - ``host_port``: events_meet_a_clear; ``timeline``:
        test_late_info_clear_meets_event
+   * - Every queue measured its fetch entry and head against the timebase in
+       every cycle, so 48 subtractors of 46 bits switched with the timebase
+       while the queues were empty.
+     - Low
+     - Fixed. Each queue measures against its own copy of the time, which
+       sits behind the storage gate and follows the timebase only while the
+       queue holds or takes an entry. No logic was added to the compare path.
+     - ``formal/rqc_gate_timeline.sby`` (storage) and the queue proof; the
+       bound queue gate checker in every timeline test

@@ -460,6 +460,15 @@ release decision (arm-stage room, head valid) only picks between two
 registered measures. Nothing was added to the latency: an entry written in
 cycle ``W`` can still be released in ``W + 3``.
 
+Each queue measures against its own copy of ``now``, which takes the
+timebase's next value in every cycle in which the queue holds or takes an
+entry. While the queue is empty the copy, the fetch register and the head
+stand still, so the two subtractors do not switch with the timebase. A
+cycle with a fetch entry or a head always follows a cycle in which the queue
+held an entry, so the copy is current whenever a measure is used. The copy
+also takes the timebase's fan-out to 24 queues off the compare path, which
+now starts at a register next to its subtractors.
+
 Arm stage and decision
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1181,8 +1190,9 @@ opens during either reset so that synchronous resets reach the registers.
      - Registers behind it
      - Enable
    * - Queue storage, one per queue
-     - the RAM with its read register, the head entry
-     - ``s_valid``, or any entry held (RAM, fetch or head), or reset
+     - the RAM with its read register, the head entry, the copy of ``now``
+     - ``s_valid``, or any entry held (RAM, fetch or head), or reset (the
+       copy's own enable leaves out reset)
    * - Arm slots, one per arm stage
      - slot countdown, class, tones, condition, position and payload, the
        age matrix, the decided group

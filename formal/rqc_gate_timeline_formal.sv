@@ -12,6 +12,7 @@ module rqc_gate_timeline_formal (
     input logic                          s_valid,
     input logic [      `RQC_ENTRY_W-1:0] s_entry,
     input logic [       `RQC_TIME_W-3:0] now_cycle,
+    input logic [       `RQC_TIME_W-3:0] now_next,
     input logic                          arm_room,
     // Arm stages
     input logic                          rel_valid,
@@ -66,7 +67,7 @@ module rqc_gate_timeline_formal (
       .s_valid   (s_valid),
       .s_entry   (s_entry),
       .s_ready   (s_ready),
-      .now_cycle (now_cycle),
+      .now_next  (now_next),
       .arm_room  (arm_room),
       .rel_valid (queue_rel_valid),
       .rel_entry (queue_rel_entry),
@@ -153,6 +154,20 @@ module rqc_gate_timeline_formal (
     if (core_rst_n) assume (!s_valid || s_ready);
   end
 
+  // The time follows the timebase's next value of the cycle before, except
+  // after a reset cycle
+  logic [`RQC_TIME_W-3:0] now_next_reg;
+  logic                   queue_reset_reg;
+
+  always @(posedge clk) begin
+    now_next_reg    <= now_next;
+    queue_reset_reg <= !core_rst_n;
+  end
+
+  always_comb begin
+    if (started_reg && !queue_reset_reg) assume (now_cycle == now_next_reg);
+  end
+
   // Everything behind each gate, and whether the gate passed the last edge
   // The clock-gate cell of this proof passes every edge, so a register whose
   // gate was shut must come out of that edge unchanged by itself.
@@ -191,6 +206,7 @@ module rqc_gate_timeline_formal (
   };
   wire [`RQC_ENTRY_W-1:0] fetch_entry = u_queue.fetch_entry;
   wire [`RQC_ENTRY_W-1:0] head_entry = u_queue.head_entry_reg;
+  wire [`RQC_TIME_W-3:0] queue_now = u_queue.now_cycle_reg;
   wire [63:0] count0 = {u_counters.g_lane[0].high_count_reg, u_counters.g_lane[0].low_count_reg};
   wire [63:0] count1 = {u_counters.g_lane[1].high_count_reg, u_counters.g_lane[1].low_count_reg};
 
@@ -200,6 +216,7 @@ module rqc_gate_timeline_formal (
   logic [LANES-1:0] count_pass_reg;
   logic [`RQC_ENTRY_W-1:0] fetch_entry_reg;
   logic [`RQC_ENTRY_W-1:0] head_entry_reg;
+  logic [`RQC_TIME_W-3:0] queue_now_reg;
   logic [SLOTS*TONE_SLOT_W-1:0] tone_slots_reg;
   logic [SLOTS*ACQ_SLOT_W-1:0] acq_slots_reg;
   logic [1023:0] tone_group_reg;
@@ -214,6 +231,7 @@ module rqc_gate_timeline_formal (
     count_pass_reg  <= u_counters.count_en | {LANES{test_mode}};
     fetch_entry_reg <= fetch_entry;
     head_entry_reg  <= head_entry;
+    queue_now_reg   <= queue_now;
     tone_slots_reg  <= tone_slots;
     acq_slots_reg   <= acq_slots;
     tone_group_reg  <= tone_group;
@@ -232,7 +250,11 @@ module rqc_gate_timeline_formal (
       a_queue_head : assert (!u_queue.head_load || u_queue.storage_en);
       a_queue_reset : assert (core_rst_n || u_queue.storage_en);
       a_queue_held :
-      assert (queue_pass_reg || (fetch_entry == fetch_entry_reg && head_entry == head_entry_reg));
+      assert (queue_pass_reg || (fetch_entry == fetch_entry_reg && head_entry == head_entry_reg &&
+                                 queue_now == queue_now_reg));
+      a_queue_now :
+      assert (!core_rst_n || !(u_queue.fetch_valid_reg || u_queue.head_valid_reg) ||
+              queue_now == now_cycle);
 `endif
 
 `ifndef RQC_FORMAL_STORAGE

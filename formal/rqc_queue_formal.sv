@@ -9,6 +9,7 @@ module rqc_queue_formal (
     input logic                    s_valid,
     input logic [`RQC_ENTRY_W-1:0] s_entry,
     input logic [ `RQC_TIME_W-3:0] now_cycle,
+    input logic [ `RQC_TIME_W-3:0] now_next,
     input logic                    arm_room,
     input logic                    tag_pick
 );
@@ -37,7 +38,7 @@ module rqc_queue_formal (
       .s_valid   (s_valid),
       .s_entry   (s_entry),
       .s_ready   (s_ready),
-      .now_cycle (now_cycle),
+      .now_next  (now_next),
       .arm_room  (arm_room),
       .rel_valid (rel_valid),
       .rel_entry (rel_entry),
@@ -59,6 +60,18 @@ module rqc_queue_formal (
 
   always_comb begin
     if (!started_reg) assume (!core_rst_n);
+  end
+
+  // The time follows the timebase's next value of the cycle before, except
+  // after a reset cycle
+  logic [`RQC_TIME_W-3:0] now_next_reg;
+
+  always_ff @(posedge clk) begin
+    now_next_reg <= now_next;
+  end
+
+  always_comb begin
+    if (started_reg && !after_reset_reg) assume (now_cycle == now_next_reg);
   end
 
   wire checking = started_reg && core_rst_n;
@@ -146,6 +159,7 @@ module rqc_queue_formal (
       a_ram_count_range : assert (dut.ram_count_reg <= COUNT_W'(DEPTH));
       a_pointers : assert (dut.wr_ptr_reg - dut.rd_ptr_reg == dut.ram_count_reg[PTR_W-1:0]);
       a_ready_reg : assert (dut.ready_reg == (!after_reset_reg && held_reg != COUNT_W'(DEPTH)));
+      a_now_copy : assert (stages == '0 || dut.now_cycle_reg == now_cycle);
       if (tag_valid_reg) begin
         if (tag_ahead_reg < COUNT_W'(dut.head_valid_reg)) begin
           a_tag_head : assert (dut.head_entry_reg == tag_entry_reg);

@@ -7,8 +7,8 @@
 // head's distance to its cycle C from the absolute time, clamped to a few
 // bits, and release it into the arm stage once it is at most 20 cycles ahead.
 // At release we judge lateness and hand on how long it waits before leaving.
-// The RAM and head payload sit on a clock that is gated while the queue is
-// empty and takes no write.
+// The RAM, the head payload and our copy of the time sit on a clock that is
+// gated while the queue is empty and takes no write.
 module rqc_event_queue #(
     parameter DEPTH = `RQC_QUEUE_DEPTH
 ) (
@@ -19,7 +19,7 @@ module rqc_event_queue #(
     input  wire                    s_valid,
     input  wire [`RQC_ENTRY_W-1:0] s_entry,
     output wire                    s_ready,
-    input  wire [ `RQC_TIME_W-3:0] now_cycle,
+    input  wire [ `RQC_TIME_W-3:0] now_next,
     input  wire                    arm_room,
     output wire                    rel_valid,
     output wire [`RQC_ENTRY_W-1:0] rel_entry,
@@ -57,6 +57,7 @@ module rqc_event_queue #(
   reg head_fresh_reg;
   reg head_order_late_reg;
   reg [`RQC_TIME_W-1:0] prev_time_reg;
+  reg [CYCLE_W-1:0] now_cycle_reg;
 
   wire [`RQC_ENTRY_W-1:0] fetch_entry;
 
@@ -77,9 +78,11 @@ module rqc_event_queue #(
                                       {{PTR_W{1'b0}}, release_head};
 
   // Storage clock
-  // The RAM and the head payload change only while the queue holds or takes
-  // an entry. The gate also opens in reset, like every other gate.
-  wire storage_en = s_valid | (occupancy_reg != {COUNT_W{1'b0}}) | ~core_rst_n;
+  // The RAM, the head payload and the time copy change only while the queue
+  // holds or takes an entry. The gate also opens in reset, like every other
+  // gate.
+  wire storage_busy = s_valid | (occupancy_reg != {COUNT_W{1'b0}});
+  wire storage_en = storage_busy | ~core_rst_n;
   wire storage_clk;
 
   rqc_clock_gate u_storage_gate (
@@ -174,8 +177,8 @@ module rqc_event_queue #(
     end else begin
       fetch_valid_reg <= ram_read | (fetch_valid_reg & ~head_load);
       head_valid_reg <= head_load | (head_valid_reg & ~release_head);
-      fetch_measure_reg <= measure(fetch_time[`RQC_TIME_W-1:2], now_cycle);
-      head_measure_reg <= measure(head_time[`RQC_TIME_W-1:2], now_cycle);
+      fetch_measure_reg <= measure(fetch_time[`RQC_TIME_W-1:2], now_cycle_reg);
+      head_measure_reg <= measure(head_time[`RQC_TIME_W-1:2], now_cycle_reg);
       head_fresh_reg <= head_load;
       if (head_load) begin
         head_order_late_reg <= order_late_next;
@@ -192,6 +195,19 @@ module rqc_event_queue #(
   always @(posedge storage_clk) begin
     if (head_load) begin
       head_entry_reg <= fetch_entry;
+    end
+  end
+
+  // The measures take the time from a copy that follows the timebase only
+  // while the queue holds or takes an entry, so their adders stand still
+  // while it is empty. The copy is current in every cycle with a fetch entry
+  // or a head, because the queue held an entry in the cycle before. Its
+  // enable leaves out the reset term of the gate's, which keeps the reset
+  // tree off the copy's 46 enables, and the compare path no longer starts at
+  // the timebase fan-out.
+  always @(posedge storage_clk) begin
+    if (storage_busy) begin
+      now_cycle_reg <= now_next;
     end
   end
 

@@ -14,6 +14,7 @@ module rqc_timebase (
     input  wire [`RQC_TIME_W-1:0] epoch,
     input  wire                   drained,
     output wire [`RQC_TIME_W-1:0] timebase,
+    output wire [`RQC_TIME_W-3:0] now_next,
     output wire                   sync_clear_pulse,
     output wire                   sync_done_pulse,
     output wire                   sync_ignored_pulse
@@ -44,13 +45,15 @@ module rqc_timebase (
   end
 
   // Sample counter
+  // The next cycle count also goes to the queues' copies of the time. It
+  // ignores rst_n, because the queues hold nothing in the cycle after a reset.
+  wire [`RQC_TIME_W-1:0] count_next = sync_load ? (epoch & ~LOW_BITS) : (timebase_reg + STEP);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       timebase_reg <= {`RQC_TIME_W{1'b0}};
-    end else if (sync_load) begin
-      timebase_reg <= epoch & ~LOW_BITS;
     end else begin
-      timebase_reg <= timebase_reg + STEP;
+      timebase_reg <= count_next;
     end
   end
 
@@ -66,6 +69,7 @@ module rqc_timebase (
   end
 
   assign timebase           = timebase_reg;
+  assign now_next           = count_next[`RQC_TIME_W-1:2];
   assign sync_clear_pulse   = sync_load_reg;
   assign sync_done_pulse    = sync_load_reg;
   assign sync_ignored_pulse = sync_ignored_reg;

@@ -93,6 +93,7 @@ module rqc_timeline #(
 
   // Timebase
   wire sync_ignored_pulse;
+  wire [CYCLE_W-1:0] now_next;
 
   rqc_timebase u_timebase (
       .clk               (clk),
@@ -102,12 +103,11 @@ module rqc_timeline #(
       .epoch             (epoch),
       .drained           (drained),
       .timebase          (timebase),
+      .now_next          (now_next),
       .sync_clear_pulse  (sync_clear_pulse),
       .sync_done_pulse   (sync_done_pulse),
       .sync_ignored_pulse(sync_ignored_pulse)
   );
-
-  wire [CYCLE_W-1:0] now_cycle = timebase[`RQC_TIME_W-1:2];
 
   // Per-lane results
   wire [LANES-1:0] queue_idle;
@@ -153,7 +153,7 @@ module rqc_timeline #(
           .s_valid   (s_q_valid[n]),
           .s_entry   (s_q_entry[n*`RQC_ENTRY_W+:`RQC_ENTRY_W]),
           .s_ready   (s_q_ready[n]),
-          .now_cycle (now_cycle),
+          .now_next  (now_next),
           .arm_room  (arm_room),
           .rel_valid (rel_valid),
           .rel_entry (rel_entry),

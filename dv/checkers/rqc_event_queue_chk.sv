@@ -6,7 +6,7 @@ module rqc_event_queue_chk (
     input logic         s_valid,
     input logic [127:0] s_entry,
     input logic         s_ready,
-    input logic [ 45:0] now_cycle,
+    input logic [ 45:0] now_next,
     input logic         arm_room,
     input logic         rel_valid,
     input logic [127:0] rel_entry,
@@ -17,6 +17,11 @@ module rqc_event_queue_chk (
   localparam int WRITE_LATENCY = 3;
   localparam int RELEASE_LEAD = 20;
   localparam int MIN_LEAD = 12;
+
+  // The time, from the timebase's next value
+  logic [45:0] now_cycle;
+
+  always_ff @(posedge clk) now_cycle <= now_next;
 
   // Entries written and not yet released, with their write cycle
   logic   [127:0] held_entry  [$];
@@ -109,7 +114,7 @@ bind rqc_event_queue rqc_event_queue_chk u_event_queue_chk (
     .s_valid   (s_valid),
     .s_entry   (s_entry),
     .s_ready   (s_ready),
-    .now_cycle (now_cycle),
+    .now_next  (now_next),
     .arm_room  (arm_room),
     .rel_valid (rel_valid),
     .rel_entry (rel_entry),

@@ -6,7 +6,7 @@ module rqc_queue_formal_twin (
     input logic         s_valid,
     input logic [127:0] s_entry,
     input logic         s_ready,
-    input logic [ 45:0] now_cycle,
+    input logic [ 45:0] now_next,
     input logic         arm_room,
     input logic         rel_valid,
     input logic [127:0] rel_entry,
@@ -17,6 +17,11 @@ module rqc_queue_formal_twin (
   localparam logic signed [45:0] RELEASE_LEAD = 20;
   localparam logic signed [45:0] MIN_LEAD = 12;
   localparam int WRITE_LATENCY = 3;
+
+  // The time, from the timebase's next value
+  logic [45:0] now_cycle;
+
+  always_ff @(posedge clk) now_cycle <= now_next;
 
   // Entries written and not yet released
   logic [5:0] held;
@@ -84,11 +89,13 @@ module rqc_queue_formal_twin (
   // Previous cycle, and the cycles since time last jumped, since the head's
   // distance is formed a cycle ahead
   logic        running_before;
+  logic        running_longer;
   logic [45:0] now_before;
   logic [ 1:0] steady;
 
   always_ff @(posedge clk) begin
     running_before <= core_rst_n;
+    running_longer <= running_before;
     now_before     <= now_cycle;
     if (!core_rst_n || sync_clear) begin
       steady <= '0;
@@ -110,9 +117,11 @@ module rqc_queue_formal_twin (
   assert property (@(posedge clk) disable iff (!core_rst_n) s_valid |-> s_ready)
   else $error("queue written while not ready");
 
+  // Our time comes from the timebase's next value, which skips the reset
+  // value, so it is right from the second cycle after a reset
   a_time_steps :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      running_before && !sync_clear |-> now_cycle == now_before + 1'b1)
+      running_before && running_longer && !sync_clear |-> now_cycle == now_before + 1'b1)
   else $error("time moved without an honoured SYNC");
 
   a_sync_when_empty :
@@ -169,7 +178,7 @@ bind rqc_event_queue rqc_queue_formal_twin u_queue_formal_twin (
     .s_valid   (s_valid),
     .s_entry   (s_entry),
     .s_ready   (s_ready),
-    .now_cycle (now_cycle),
+    .now_next  (now_next),
     .arm_room  (arm_room),
     .rel_valid (rel_valid),
     .rel_entry (rel_entry),

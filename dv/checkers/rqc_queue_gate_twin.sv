@@ -9,7 +9,11 @@ module rqc_queue_gate_twin (
     input logic         storage_en,
     input logic         storage_clk,
     input logic [127:0] fetch_entry,
-    input logic [127:0] head_entry_reg
+    input logic [127:0] head_entry_reg,
+    input logic [ 45:0] now_next,
+    input logic [ 45:0] now_cycle_reg,
+    input logic         fetch_valid_reg,
+    input logic         head_valid_reg
 );
 
   // Edges of the gated clock, and whether the gate passed the last one
@@ -48,21 +52,36 @@ module rqc_queue_gate_twin (
       fetch_entry
   ) && $stable(
       head_entry_reg
+  ) && $stable(
+      now_cycle_reg
   ))
   else $error("queue storage changed behind a shut gate");
 
+  // The time copy behind the gate is current whenever a measure is used
+  logic [45:0] now_cycle;
+
+  always_ff @(posedge clk) now_cycle <= now_next;
+
+  a_queue_now :
+  assert property (@(posedge clk) disable iff (!seen_reset)
+      core_rst_n && (fetch_valid_reg || head_valid_reg) |-> now_cycle_reg == now_cycle)
+  else $error("queue measured against a stale time copy");
 
 endmodule
 
 bind rqc_event_queue rqc_queue_gate_twin u_queue_gate_twin (
-    .clk           (clk),
-    .core_rst_n    (core_rst_n),
-    .test_mode     (test_mode),
-    .s_valid       (s_valid),
-    .ram_read      (ram_read),
-    .head_load     (head_load),
-    .storage_en    (storage_en),
-    .storage_clk   (storage_clk),
-    .fetch_entry   (fetch_entry),
-    .head_entry_reg(head_entry_reg)
+    .clk            (clk),
+    .core_rst_n     (core_rst_n),
+    .test_mode      (test_mode),
+    .s_valid        (s_valid),
+    .ram_read       (ram_read),
+    .head_load      (head_load),
+    .storage_en     (storage_en),
+    .storage_clk    (storage_clk),
+    .fetch_entry    (fetch_entry),
+    .head_entry_reg (head_entry_reg),
+    .now_next       (now_next),
+    .now_cycle_reg  (now_cycle_reg),
+    .fetch_valid_reg(fetch_valid_reg),
+    .head_valid_reg (head_valid_reg)
 );
