@@ -398,6 +398,22 @@ one that reaches it in the cycle after sets the bit again, with ``irq`` low
 for that one cycle. When several late events reach ERR in one cycle,
 LATE_INFO takes the lowest lane.
 
+ERR_INFO takes one report a cycle. A lane event (UNRESOLVED, REPLACED,
+WINDOW_GAP or CUT) reaches ERR and ERR_INFO in the third cycle after it
+leaves its arm stage, which is cycle ``C - 7`` for an event on time, and
+DUP_QUBIT reaches them in the cycle after issue drops the operation. When
+reports meet in one cycle, ERR_INFO takes the first of these:
+
+1. UNRESOLVED, REPLACED or WINDOW_GAP, from the lowest lane, and within that
+   lane an unresolved event before a replaced pulse before a gap. The qubit
+   is the condition qubit (the first unresolved own qubit for an own-qubit
+   condition), the qubit of the lowest replaced tone, or the qubit of the
+   lowest gap-muted readout tone.
+2. DUP_QUBIT, with the lowest qubit the two operations share and lane 0.
+3. CUT on a tone line, for the lowest tone that cut, with its lane and qubit.
+4. CUT on a flux channel, for the lowest channel, with lane ``6 + c`` and
+   qubit ``c``.
+
 .. list-table::
    :header-rows: 1
 
