@@ -1190,9 +1190,10 @@ opens during either reset so that synchronous resets reach the registers.
      - Registers behind it
      - Enable
    * - Queue storage, one per queue
-     - the RAM with its read register, the head entry, the copy of ``now``
-     - ``s_valid``, or any entry held (RAM, fetch or head), or reset (the
-       copy's own enable leaves out reset)
+     - the RAM with its read register, the head entry, the copy of ``now``,
+       the last released time
+     - ``s_valid``, or any entry held (RAM, fetch or head), or the SYNC
+       pulse, or reset (the copy's own enable has only the first two)
    * - Arm slots, one per arm stage
      - slot countdown, class, tones, condition, position and payload, the
        age matrix, the decided group
@@ -1201,18 +1202,30 @@ opens during either reset so that synchronous resets reach the registers.
    * - Lane counters, one per lane in the timeline and in the power manager
      - the two 32-bit counters of the lane
      - an increment of either counter, or ``rst_n`` low
+   * - Phase present stage, one per tone line
+     - ``phase_valid`` and ``phase_inc``
+     - a passing phase update in the decided group, or any ``phase_valid``,
+       or reset
+   * - Pulse fields, one per tone line and flux channel
+     - position, start, length, amplitude and flat length of each tone
+     - a passing pulse in the decided group (the fields' load condition)
 
 The enable includes ``s_valid`` itself, so a queue takes a write in every
 cycle in which ``s_q_ready`` is high, even from a shut gate. What stays on
 ``clk`` is small: the timebase, the queue pointers, counts and valid flags,
-the release measures and the last released time, the slot valid bits, the
-merge registers, the lane flags and the status and error registers.
+the release measures, the slot valid bits, the pulse valid and replaced
+flags, the window merge registers, the lane flags and the status and error
+registers.
 
 The gates are proved like the lane gates. The proof in ``formal/`` (queue
 storage, arm slots and lane counters) shows that every register behind a
 shut gate would have kept its value anyway, and the gate proof shows that the
 cell passes exactly the edges its enable asks for. Bound checkers repeat the
-properties in every simulation that includes them.
+properties in every simulation that includes them. The two merge gates are
+not in the proof yet. The pulse fields' gate opens on the fields' own load
+condition, and for the phase present stage a bound checker asserts in every
+timeline and top-level test that a shut gate skips only loads that would
+change nothing.
 
 The table counts the flip-flop bits of the full-size timeline by their clock.
 We counted them with Yosys after ``proc``, ``flatten`` and ``memory_map``,

@@ -7,8 +7,8 @@
 // head's distance to its cycle C from the absolute time, clamped to a few
 // bits, and release it into the arm stage once it is at most 20 cycles ahead.
 // At release we judge lateness and hand on how long it waits before leaving.
-// The RAM, the head payload and our copy of the time sit on a clock that is
-// gated while the queue is empty and takes no write.
+// The RAM, the head payload, the last released time and our copy of the time
+// sit on a clock that is gated while the queue is empty and takes no write.
 module rqc_event_queue #(
     parameter DEPTH = `RQC_QUEUE_DEPTH
 ) (
@@ -79,10 +79,11 @@ module rqc_event_queue #(
 
   // Storage clock
   // The RAM, the head payload and the time copy change only while the queue
-  // holds or takes an entry. The gate also opens in reset, like every other
-  // gate.
+  // holds or takes an entry. The last released time also changes at a SYNC,
+  // which finds the queue empty, so the SYNC pulse opens the gate too. The
+  // gate also opens in reset, like every other gate.
   wire storage_busy = s_valid | (occupancy_reg != {COUNT_W{1'b0}});
-  wire storage_en = storage_busy | ~core_rst_n;
+  wire storage_en = storage_busy | sync_clear | ~core_rst_n;
   wire storage_clk;
 
   rqc_clock_gate u_storage_gate (
@@ -173,7 +174,6 @@ module rqc_event_queue #(
       head_measure_reg    <= {(DELTA_W + 1) {1'b0}};
       head_fresh_reg      <= 1'b0;
       head_order_late_reg <= 1'b0;
-      prev_time_reg       <= {`RQC_TIME_W{1'b0}};
     end else begin
       fetch_valid_reg <= ram_read | (fetch_valid_reg & ~head_load);
       head_valid_reg <= head_load | (head_valid_reg & ~release_head);
@@ -183,11 +183,16 @@ module rqc_event_queue #(
       if (head_load) begin
         head_order_late_reg <= order_late_next;
       end
-      if (release_head) begin
-        prev_time_reg <= head_time;
-      end else if (sync_clear) begin
-        prev_time_reg <= {`RQC_TIME_W{1'b0}};
-      end
+    end
+  end
+
+  always @(posedge storage_clk) begin
+    if (!core_rst_n) begin
+      prev_time_reg <= {`RQC_TIME_W{1'b0}};
+    end else if (release_head) begin
+      prev_time_reg <= head_time;
+    end else if (sync_clear) begin
+      prev_time_reg <= {`RQC_TIME_W{1'b0}};
     end
   end
 

@@ -5,12 +5,14 @@
 // Every passing phase update applies, so for each tone we sum the increments
 // that fall on each of the four sample positions of the cycle. Increments of
 // group entries that are not passing phase updates are forced to zero, so the
-// adders stay still between events.
+// adders stay still between events, and the present registers sit behind a
+// clock gate that opens only while an update arrives or is presented.
 module rqc_phase_merge #(
     parameter TONES = 4
 ) (
     input  wire                                        clk,
     input  wire                                        core_rst_n,
+    input  wire                                        test_mode,
     input  wire [  `RQC_ARM_DEPTH*`RQC_TL_CLASS_W-1:0] grp_class,
     input  wire [            `RQC_ARM_DEPTH*TONES-1:0] grp_pass,
     input  wire [                `RQC_ARM_DEPTH*2-1:0] grp_pos,
@@ -63,7 +65,20 @@ module rqc_phase_merge #(
     end
   end
 
-  always @(posedge clk) begin
+  // Present stage clock
+  // With no update arriving the sums are zero, and with none presented the
+  // registers already hold zero, so a shut gate changes nothing.
+  wire present_en = (|any) | (|phase_valid) | ~core_rst_n;
+  wire present_clk;
+
+  rqc_clock_gate u_present_gate (
+      .clk    (clk),
+      .en     (present_en),
+      .test_en(test_mode),
+      .gclk   (present_clk)
+  );
+
+  always @(posedge present_clk) begin
     if (!core_rst_n) begin
       phase_valid <= {TONES{1'b0}};
       phase_inc   <= {TONES * 64{1'b0}};

@@ -11,6 +11,7 @@ module rqc_pulse_merge #(
 ) (
     input  wire                                        clk,
     input  wire                                        core_rst_n,
+    input  wire                                        test_mode,
     input  wire [  `RQC_ARM_DEPTH*`RQC_TL_CLASS_W-1:0] grp_class,
     input  wire [            `RQC_ARM_DEPTH*TONES-1:0] grp_pass,
     input  wire [                `RQC_ARM_DEPTH*2-1:0] grp_pos,
@@ -89,9 +90,20 @@ module rqc_pulse_merge #(
     end
   end
 
-  // Pulse fields are data, read only with their valid bit
-  always @(posedge clk) begin
-    if (|valid) begin
+  // Pulse fields are data, read only with their valid bit, and they load
+  // only with a pulse, so their clock is gated by the same condition
+  wire fields_en = |valid;
+  wire fields_clk;
+
+  rqc_clock_gate u_fields_gate (
+      .clk    (clk),
+      .en     (fields_en),
+      .test_en(test_mode),
+      .gclk   (fields_clk)
+  );
+
+  always @(posedge fields_clk) begin
+    if (fields_en) begin
       pulse_pos   <= pos;
       pulse_start <= start;
       pulse_len   <= len;

@@ -291,6 +291,7 @@ module rqc_timeline #(
           ) u_pulse (
               .clk           (clk),
               .core_rst_n    (core_clear_n),
+              .test_mode     (test_mode),
               .grp_class     (grp_class),
               .grp_pass      (grp_pass),
               .grp_pos       (grp_pos),
@@ -315,6 +316,7 @@ module rqc_timeline #(
           ) u_pulse (
               .clk           (clk),
               .core_rst_n    (core_clear_n),
+              .test_mode     (test_mode),
               .grp_class     (grp_class),
               .grp_pass      (grp_pass),
               .grp_pos       (grp_pos),
@@ -334,6 +336,7 @@ module rqc_timeline #(
           ) u_phase (
               .clk        (clk),
               .core_rst_n (core_clear_n),
+              .test_mode  (test_mode),
               .grp_class  (grp_class),
               .grp_pass   (grp_pass),
               .grp_pos    (grp_pos),

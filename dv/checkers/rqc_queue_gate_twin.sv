@@ -12,6 +12,7 @@ module rqc_queue_gate_twin (
     input logic [127:0] head_entry_reg,
     input logic [ 45:0] now_next,
     input logic [ 45:0] now_cycle_reg,
+    input logic [ 47:0] prev_time_reg,
     input logic         fetch_valid_reg,
     input logic         head_valid_reg
 );
@@ -54,6 +55,8 @@ module rqc_queue_gate_twin (
       head_entry_reg
   ) && $stable(
       now_cycle_reg
+  ) && $stable(
+      prev_time_reg
   ))
   else $error("queue storage changed behind a shut gate");
 
@@ -82,6 +85,7 @@ bind rqc_event_queue rqc_queue_gate_twin u_queue_gate_twin (
     .head_entry_reg (head_entry_reg),
     .now_next       (now_next),
     .now_cycle_reg  (now_cycle_reg),
+    .prev_time_reg  (prev_time_reg),
     .fetch_valid_reg(fetch_valid_reg),
     .head_valid_reg (head_valid_reg)
 );
