@@ -343,8 +343,9 @@ bits read zero.
      - REBASE
      - RO
      - 0
-     - [47:0] cursor set by the last RUN or shot boundary, [63:48] shot
-       boundaries left since that RUN (modulo 2^16). Kept through core reset.
+     - [47:0] cursor set by the last RUN or by a shot boundary of its
+       program, [63:48] that program's shot boundaries left since the RUN
+       (modulo 2^16). Kept through core reset.
    * - 0x100 + 8n
      - LANE_CNT[n]
      - RO
