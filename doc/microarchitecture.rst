@@ -1228,10 +1228,12 @@ timeline and top-level test that a shut gate skips only loads that would
 change nothing.
 
 The table counts the flip-flop bits of the full-size timeline by their clock.
-We counted them with Yosys after ``proc``, ``flatten`` and ``memory_map``,
-with the clock-gate cell left as a black box. No make target runs this count.
-Most of the flops left on ``clk`` are the pulse and phase merge registers of
-the tone lanes.
+We counted them in the Yosys netlist that ``make flop-domains`` reads (after
+``proc`` and ``memory_collect``, with the clock-gate cell left as a black box),
+summing the bits under the timeline. The target itself writes only the totals
+per clock domain. Most of the flops left on ``clk`` are the window merge
+registers of the acquisition lanes and the queues' pointers, counts and
+measures.
 
 .. list-table::
    :header-rows: 1
@@ -1240,8 +1242,8 @@ the tone lanes.
      - Before gating
      - After gating
    * - On ``clk``
-     - 142,512
-     - 8,280
+     - 143,325
+     - 2,557
    * - Behind a gate
      - 0
-     - 133,888
+     - 140,768
