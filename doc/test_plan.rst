@@ -104,6 +104,10 @@ Host port
      - ``host_port: slverr_and_decerr``
    * - Register reset values, field masks, pulses, sticky bits and ``irq``
      - ``host_port: control_and_status_registers``
+   * - An event in the cycle of the write that clears its bit, and in the
+       cycle after, for every ERR and SAT bit, with ERR_INFO, ``late_clear``
+       and ``irq``
+     - ``host_port: events_meet_a_clear``
    * - Nothing accepted during ``rst_n``, an access in the first cycle after
        it, ``rst_n`` in mid-burst
      - ``host_port: first_cycle_after_reset``, ``one_beat_in_first_cycle``,
@@ -256,6 +260,9 @@ Quantum issue
      - ``quantum_issue: copy_while_idle``, ``commit_at_shot``
    * - Window length floor of 32 samples
      - ``quantum_issue: window_length_floor``
+   * - REBASE at RUN and at every boundary, and a RUN while a boundary of the
+       previous program waits for credits with more of its entries behind it
+     - ``quantum_issue: rebase_register``, ``rebase_across_run``
    * - One layer every six cycles, from fetch
      - ``quantum_issue: layer_rate``, ``cp_issue: layer_rate_from_fetch``
    * - Core reset and ``rst_n`` in traffic
@@ -311,6 +318,9 @@ Timeline
      - ``timeline: test_core_reset_in_traffic``, ``test_rst_n_in_traffic``
    * - LATE_INFO holds the first late event
      - ``timeline: test_late_info_clear``
+   * - A clear in the cycle of an ERR.LATE pulse re-arms LATE_INFO for that
+       event, a clear one cycle later does not
+     - ``timeline: test_late_info_clear_meets_event``
    * - Events of one tone and sample keep their own conditions, only passing
        events merge and replace
      - ``timeline_review: test_mixed_conditions_at_one_sample``
