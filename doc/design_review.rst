@@ -272,3 +272,14 @@ unit testbench as one-off cases, which are not in the suite.
        queue holds or takes an entry. No logic was added to the compare path.
      - ``formal/rqc_gate_timeline.sby`` (storage) and the queue proof; the
        bound queue gate checker in every timeline test
+   * - The phase merge's present stage is gated. In a cycle whose decided
+       group holds a passing phase update, ``rst_n`` falls alone. If
+       ``phase_inc`` had no reset, it would take the sum at that edge and
+       keep it behind the shut gate, and the phase accumulators would add it
+       again after the reset.
+     - High if it happened
+     - No fault in the design as written. ``phase_inc`` and ``phase_valid``
+       share one reset (``rst_n`` and the core reset together), and the gate
+       opens during it.
+     - Bound checker ``a_present_held`` in every timeline test, among them
+       ``timeline: test_rst_n_in_traffic``
