@@ -335,3 +335,23 @@ unit testbench as one-off cases, which are not in the suite.
        FIFO stay, as the specification states.
      - ``results_stats``: core_reset_drops_half_closed_shot,
        core_reset_keeps_statistics
+   * - Every queue measured its fetch entry and head against the timebase in
+       every cycle, so 48 subtractors of 46 bits switched with the timebase
+       while the queues were empty.
+     - Low
+     - Fixed. Each queue measures against its own copy of the time, which
+       sits behind the storage gate and follows the timebase only while the
+       queue holds or takes an entry. No logic was added to the compare path.
+     - ``formal/rqc_gate_timeline.sby`` (storage) and the queue proof; the
+       bound queue gate checker in every timeline test
+   * - The phase merge's present stage is gated. In a cycle whose decided
+       group holds a passing phase update, ``rst_n`` falls alone. If
+       ``phase_inc`` had no reset, it would take the sum at that edge and
+       keep it behind the shut gate, and the phase accumulators would add it
+       again after the reset.
+     - High if it happened
+     - No fault in the design as written. ``phase_inc`` and ``phase_valid``
+       share one reset (``rst_n`` and the core reset together), and the gate
+       opens during it.
+     - Bound checker ``a_present_held`` in every timeline test, among them
+       ``timeline: test_rst_n_in_traffic``

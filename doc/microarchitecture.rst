@@ -462,6 +462,15 @@ release decision (arm-stage room, head valid) only picks between two
 registered measures. Nothing was added to the latency: an entry written in
 cycle ``W`` can still be released in ``W + 3``.
 
+Each queue measures against its own copy of ``now``, which takes the
+timebase's next value in every cycle in which the queue holds or takes an
+entry. While the queue is empty the copy, the fetch register and the head
+stand still, so the two subtractors do not switch with the timebase. A
+cycle with a fetch entry or a head always follows a cycle in which the queue
+held an entry, so the copy is current whenever a measure is used. The copy
+also takes the timebase's fan-out to 24 queues off the compare path, which
+now starts at a register next to its subtractors.
+
 Arm stage and decision
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -664,6 +673,13 @@ meets the running pulse's next read in the same bank. Each bank keeps its last
 three words (RAM output and two hold registers, with their addresses), which
 covers a new pulse's first word being followed by the cut pulse's last read
 and the next pulse's first read before its second cycle plays.
+
+A bank is selected only for the host or for a word that a live position
+takes in the select stage, one cycle after a registered read and two after
+an event-cycle read. The registered read that brings a pulse's last word
+comes in the cycle after the last plan, when ``play_active_reg`` may already
+be low, so a select rule tied to the pulse state is too narrow. The bound
+checker follows every read to the select stage instead.
 
 The reads cannot keep up with pulses that start in consecutive cycles on one
 tone (six- and two-sample pulses in turn need 2.5 words a cycle), so a pulse
@@ -1234,8 +1250,10 @@ opens during either reset so that synchronous resets reach the registers.
      - Registers behind it
      - Enable
    * - Queue storage, one per queue
-     - the RAM with its read register, the head entry
-     - ``s_valid``, or any entry held (RAM, fetch or head), or reset
+     - the RAM with its read register, the head entry, the copy of ``now``,
+       the last released time
+     - ``s_valid``, or any entry held (RAM, fetch or head), or the SYNC
+       pulse, or reset (the copy's own enable has only the first two)
    * - Arm slots, one per arm stage
      - slot countdown, class, tones, condition, position and payload, the
        age matrix, the decided group
@@ -1244,24 +1262,38 @@ opens during either reset so that synchronous resets reach the registers.
    * - Lane counters, one per lane in the timeline and in the power manager
      - the two 32-bit counters of the lane
      - an increment of either counter, or ``rst_n`` low
+   * - Phase present stage, one per tone line
+     - ``phase_valid`` and ``phase_inc``
+     - a passing phase update in the decided group, or any ``phase_valid``,
+       or reset
+   * - Pulse fields, one per tone line and flux channel
+     - position, start, length, amplitude and flat length of each tone
+     - a passing pulse in the decided group (the fields' load condition)
 
 The enable includes ``s_valid`` itself, so a queue takes a write in every
 cycle in which ``s_q_ready`` is high, even from a shut gate. What stays on
 ``clk`` is small: the timebase, the queue pointers, counts and valid flags,
-the release measures and the last released time, the slot valid bits, the
-merge registers, the lane flags and the status and error registers.
+the release measures, the slot valid bits, the pulse valid and replaced
+flags, the window merge registers, the lane flags and the status and error
+registers.
 
 The gates are proved like the lane gates. The proof in ``formal/`` (queue
 storage, arm slots and lane counters) shows that every register behind a
 shut gate would have kept its value anyway, and the gate proof shows that the
 cell passes exactly the edges its enable asks for. Bound checkers repeat the
-properties in every simulation that includes them.
+properties in every simulation that includes them. The two merge gates are
+not in the proof yet. The pulse fields' gate opens on the fields' own load
+condition, and for the phase present stage a bound checker asserts in every
+timeline and top-level test that a shut gate skips only loads that would
+change nothing.
 
 The table counts the flip-flop bits of the full-size timeline by their clock.
-We counted them with Yosys after ``proc``, ``flatten`` and ``memory_map``,
-with the clock-gate cell left as a black box. No make target runs this count.
-Most of the flops left on ``clk`` are the pulse and phase merge registers of
-the tone lanes.
+We counted them in the Yosys netlist that ``make flop-domains`` reads (after
+``proc`` and ``memory_collect``, with the clock-gate cell left as a black box),
+summing the bits under the timeline. The target itself writes only the totals
+per clock domain. Most of the flops left on ``clk`` are the window merge
+registers of the acquisition lanes and the queues' pointers, counts and
+measures.
 
 .. list-table::
    :header-rows: 1
@@ -1270,8 +1302,8 @@ the tone lanes.
      - Before gating
      - After gating
    * - On ``clk``
-     - 142,512
-     - 8,280
+     - 143,325
+     - 2,557
    * - Behind a gate
      - 0
-     - 133,888
+     - 140,768

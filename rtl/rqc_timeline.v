@@ -96,6 +96,7 @@ module rqc_timeline #(
 
   // Timebase
   wire sync_ignored_pulse;
+  wire [CYCLE_W-1:0] now_next;
 
   rqc_timebase u_timebase (
       .clk               (clk),
@@ -105,12 +106,11 @@ module rqc_timeline #(
       .epoch             (epoch),
       .drained           (drained),
       .timebase          (timebase),
+      .now_next          (now_next),
       .sync_clear_pulse  (sync_clear_pulse),
       .sync_done_pulse   (sync_done_pulse),
       .sync_ignored_pulse(sync_ignored_pulse)
   );
-
-  wire [CYCLE_W-1:0] now_cycle = timebase[`RQC_TIME_W-1:2];
 
   // Per-lane results
   wire [LANES-1:0] queue_idle;
@@ -157,7 +157,7 @@ module rqc_timeline #(
           .s_valid   (s_q_valid[n]),
           .s_entry   (s_q_entry[n*`RQC_ENTRY_W+:`RQC_ENTRY_W]),
           .s_ready   (s_q_ready[n]),
-          .now_cycle (now_cycle),
+          .now_next  (now_next),
           .arm_room  (arm_room),
           .rel_valid (rel_valid),
           .rel_entry (rel_entry),
@@ -320,6 +320,7 @@ module rqc_timeline #(
           ) u_pulse (
               .clk           (clk),
               .core_rst_n    (core_clear_n),
+              .test_mode     (test_mode),
               .grp_class     (grp_class),
               .grp_pass      (grp_pass),
               .grp_pos       (grp_pos),
@@ -344,6 +345,7 @@ module rqc_timeline #(
           ) u_pulse (
               .clk           (clk),
               .core_rst_n    (core_clear_n),
+              .test_mode     (test_mode),
               .grp_class     (grp_class),
               .grp_pass      (grp_pass),
               .grp_pos       (grp_pos),
@@ -363,6 +365,7 @@ module rqc_timeline #(
           ) u_phase (
               .clk        (clk),
               .core_rst_n (core_clear_n),
+              .test_mode  (test_mode),
               .grp_class  (grp_class),
               .grp_pass   (grp_pass),
               .grp_pos    (grp_pos),
