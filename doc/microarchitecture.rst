@@ -816,15 +816,18 @@ is an ADC cycle of the window and ``j = c - S``:
    * - Cycle
      - Step
    * - ``E``, ``E + 1``
-     - Frequency taken, then the look-ahead step ``(20 + k) f`` of sample ``k``
+     - Frequency taken, then the look-ahead step ``(24 + k) f`` of sample ``k``
    * - ``S - 4 + j``
      - Read weight word ``((m0 - p0) >> 2) + j`` (``p0`` the start position),
        up to ``W - 3``. Words past 255 repeat weight 1,023
-   * - ``c - 5``
-     - Phase ``acc + (20 + k) f`` for sample ``k``, which is the phase of
+   * - ``c - 6``
+     - Phase ``acc + (24 + k) f`` for sample ``k``, which is the phase of
        cycle ``c`` because the accumulator advances by ``4 f`` a cycle
-   * - ``c - 4`` to ``c - 2``
+   * - ``c - 5`` to ``c - 3``
      - Sine and cosine
+   * - ``c - 2``
+     - Sine and cosine registered, zero outside the window, and the sine
+       negated
    * - ``c - 1``
      - Kernel sums, rounded
    * - ``c``
@@ -849,13 +852,16 @@ slack they reach is in Synthesis and layout, under Measured results.
 
 - The kernel takes two cycles, the sums of the weight and trig products in
   ``c - 1`` and the window mask in ``c``. The extra cycle sits in the lead
-  from capture to the first ADC cycle, so the phase is formed at ``c - 5``
-  and the weights are read from ``S - 4``. The last sample still meets its
-  kernel in ``W``.
-- The sine term of ``k_Q`` is summed with the sine inverted and ``w_I`` added,
-  because ``w (~s) + w = -w s``. The rotation in the discriminator does the
-  same with ``Q``. Synthesis built the difference as the slower of the two
-  paths and the sum as one adder tree.
+  from capture to the first ADC cycle, and the weights are read from
+  ``S - 4``. The last sample still meets its kernel in ``W``.
+- The sine and cosine are registered once more in ``c - 2``, gated to zero
+  outside the window, so the sum token, which fans out to all four samples of
+  a tone, no longer drives the kernel-sum multipliers. The phase is formed a
+  cycle earlier for it, at ``c - 6``.
+- The same register holds the negated sine, so ``k_Q`` is a sum of two
+  products like ``k_I``, with no third operand. The rotation in the
+  discriminator sums ``Q`` with the sine inverted and adds ``Q``, because
+  ``Q (~s) + Q = -Q s``.
 - The discriminator takes the rotation and threshold into registers with its
   operands in ``W + 6``, instead of multiplying the calibration ports
   directly, which arrive a quarter of the period late.
@@ -901,8 +907,8 @@ Every multiplier sees zero operands outside the cycle that uses it:
      - Held at zero by
    * - Kernel sums
      - weights, sine and cosine
-     - the weight registers, which load zero outside the kernel-sum cycles,
-       and gates on the trig values
+     - the weight registers and the registered sine and cosine, which load
+       zero outside the kernel-sum cycles
    * - ADC products
      - kernel, ADC sample
      - the kernel registers, which load zero outside the window, and gates on
@@ -911,7 +917,7 @@ Every multiplier sees zero operands outside the cycle that uses it:
      - ``I``, ``Q``, rotation
      - gates on the registered operands outside the rotate cycle
 
-The step multiply ``(20 + k) f`` is by a constant and runs once per window.
+The step multiply ``(24 + k) f`` is by a constant and runs once per window.
 
 The unit has no free-running clock input, so every register and weight RAM
 is behind a lane clock gate and an idle feedline clocks nothing.

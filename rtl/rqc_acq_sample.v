@@ -2,19 +2,21 @@
 
 // One sample position of an acquisition tone: phase, kernel and ADC product.
 // We add the look-ahead step to the drive tone's accumulator, take sine and
-// cosine, form the rounded kernel sums from the weight a cycle ahead, mask
-// them into the kernel and multiply it with the ADC sample. Every multiplier
-// sees zero operands outside the cycle its stage holds a token, so an idle
-// tone keeps them quiet.
+// cosine, register them gated, form the rounded kernel sums from the weight a
+// cycle ahead, mask them into the kernel and multiply it with the ADC sample.
+// Every multiplier sees zero operands outside the cycle its stage holds a
+// token, so an idle tone keeps them quiet.
 module rqc_acq_sample #(
     parameter [31:0] STEP = 16
 ) (
     input  wire                          clk,
+    input  wire                          core_rst_n,
     input  wire                          step_load,
     input  wire [                  31:0] freq,
     input  wire                          phase_load,
     input  wire [                  31:0] acc,
     input  wire                          sincos_en,
+    input  wire                          trig_load,
     input  wire                          kernel_sum_valid,
     input  wire                          kernel_valid,
     input  wire [   2*`RQC_WEIGHT_W-1:0] weight,
@@ -57,14 +59,28 @@ module rqc_acq_sample #(
       .cos  (cos)
   );
 
+  // Gated sine and cosine, zero outside the sum cycle
+  // We register them here so that the sum token, which fans out to every
+  // sample of the tone, stays off the kernel-sum multipliers.
+  reg [TRIG_W-1:0] cos_gated;
+  reg [TRIG_W-1:0] sin_gated;
+  reg [TRIG_W:0] sin_negated;
+
+  wire trig_take = core_rst_n && trig_load;
+  wire [TRIG_W:0] sin_wide = {sin[TRIG_W-1], sin};
+
+  // The sine is negated here, so that kernel_q is a plain sum of two
+  // products like kernel_i
+  always @(posedge clk) begin
+    if (!core_rst_n || trig_load || kernel_sum_valid) begin
+      cos_gated   <= trig_take ? cos : {TRIG_W{1'b0}};
+      sin_gated   <= trig_take ? sin : {TRIG_W{1'b0}};
+      sin_negated <= trig_take ? {(TRIG_W + 1) {1'b0}} - sin_wide : {(TRIG_W + 1) {1'b0}};
+    end
+  end
+
   // Kernel sums, one cycle ahead of the kernel
-  // The weights arrive as zero outside the sum cycle, and the trig values are
-  // gated here. The sine term of kernel_q is added with the sine inverted,
-  // because w ~s + w equals -w s and a sum of products is faster than a
-  // difference.
-  wire [TRIG_W-1:0] cos_gated = kernel_sum_valid ? cos : {TRIG_W{1'b0}};
-  wire [TRIG_W-1:0] sin_gated = kernel_sum_valid ? sin : {TRIG_W{1'b0}};
-  wire [TRIG_W-1:0] sin_inverted = kernel_sum_valid ? ~sin : {TRIG_W{1'b0}};
+  // The weights arrive as zero outside the sum cycle.
   wire signed [KERNEL_SUM_W-1:0] weight_i = $signed(
       {{(KERNEL_SUM_W - WEIGHT_W) {weight[WEIGHT_W-1]}}, weight[WEIGHT_W-1:0]}
   );
@@ -77,15 +93,14 @@ module rqc_acq_sample #(
   wire signed [KERNEL_SUM_W-1:0] sin_value = $signed(
       {{(KERNEL_SUM_W - TRIG_W) {sin_gated[TRIG_W-1]}}, sin_gated}
   );
-  wire signed [KERNEL_SUM_W-1:0] sin_inverted_value = $signed(
-      {{(KERNEL_SUM_W - TRIG_W) {sin_inverted[TRIG_W-1]}}, sin_inverted}
+  wire signed [KERNEL_SUM_W-1:0] sin_negated_value = $signed(
+      {{(KERNEL_SUM_W - TRIG_W - 1) {sin_negated[TRIG_W]}}, sin_negated}
   );
   wire signed [KERNEL_SUM_W-1:0] kernel_i_sum;
   wire signed [KERNEL_SUM_W-1:0] kernel_q_sum;
 
   assign kernel_i_sum = weight_i * cos_value + weight_q * sin_value + KERNEL_HALF;
-  assign kernel_q_sum = weight_q * cos_value + weight_i * sin_inverted_value + weight_i +
-      KERNEL_HALF;
+  assign kernel_q_sum = weight_q * cos_value + weight_i * sin_negated_value + KERNEL_HALF;
 
   reg [KERNEL_W-1:0] kernel_i_sum_reg;
   reg [KERNEL_W-1:0] kernel_q_sum_reg;

@@ -3,7 +3,7 @@
 // One acquisition tone: weight playback, kernel, integration and discriminator.
 // A window captured in cycle E starts in ADC cycle S = E + 8. We read its
 // weight words from S - 4 on, one a cycle into a two-word window, and compute
-// the phase five cycles ahead of each ADC cycle so that the kernel meets the
+// the phase six cycles ahead of each ADC cycle so that the kernel meets the
 // ADC sample in the cycle it is registered. The integrated I and Q are
 // discriminated and handed to the feedline in cycle W + 8.
 module rqc_acq_tone (
@@ -63,15 +63,16 @@ module rqc_acq_tone (
   localparam integer SUM_W = SUM_FULL_W - SUM_SHIFT;
 
   // Schedule, in cycles after the capture cycle E. The sine and cosine take
-  // three cycles and the kernel two, so each ADC cycle's phase is formed five
-  // cycles ahead.
+  // three cycles, their gated copy one and the kernel two, so each ADC
+  // cycle's phase is formed six cycles ahead.
   localparam integer SINCOS_LATENCY = 3;
+  localparam integer TRIG_LATENCY = 1;
   localparam integer KERNEL_LATENCY = 2;
-  localparam integer TOKEN_STAGES = SINCOS_LATENCY + KERNEL_LATENCY;
+  localparam integer TOKEN_STAGES = SINCOS_LATENCY + TRIG_LATENCY + KERNEL_LATENCY;
   localparam integer LEAD = TOKEN_STAGES;
   localparam [31:0] LEAD_SAMPLES = 4 * LEAD;
   localparam [2:0] STEP_LOAD = 3'd1;
-  localparam [2:0] PHASE_LOAD = 3'd2;
+  localparam [2:0] PHASE_LOAD = 3'd1;
   localparam [2:0] READ_LOAD = 3'd3;
 
   // Weight word sources
@@ -187,7 +188,8 @@ module rqc_acq_tone (
   end
 
   wire sincos_en = |token_valid[SINCOS_LATENCY-1:0];
-  wire kernel_sum_valid = token_valid[SINCOS_LATENCY];
+  wire trig_load = token_valid[SINCOS_LATENCY];
+  wire kernel_sum_valid = token_valid[SINCOS_LATENCY+TRIG_LATENCY];
   wire kernel_valid = token_valid[TOKEN_STAGES-1];
 
   assign kernel_active = kernel_valid;
@@ -343,11 +345,13 @@ module rqc_acq_tone (
           .STEP(LEAD_SAMPLES + g)
       ) u_sample (
           .clk             (clk),
+          .core_rst_n      (core_rst_n),
           .step_load       (pend_valid && pend_count == STEP_LOAD),
           .freq            (freq_reg),
           .phase_load      (phase_active),
           .acc             (acc),
           .sincos_en       (sincos_en),
+          .trig_load       (trig_load),
           .kernel_sum_valid(kernel_sum_valid),
           .kernel_valid    (kernel_valid && token_mask[TOKEN_STAGES-1][g]),
           .weight          (weight_reg[g]),

@@ -135,7 +135,7 @@ module rqc_acq_sample_chk (
     input logic        product_valid,
     input logic [17:0] cos_gated,
     input logic [17:0] sin_gated,
-    input logic [17:0] sin_inverted,
+    input logic [18:0] sin_negated,
     input logic [17:0] kernel_i_reg,
     input logic [17:0] kernel_q_reg,
     input logic [23:0] adc_gated
@@ -158,7 +158,8 @@ module rqc_acq_sample_chk (
   a_adc_idle :
   assert property (!product_valid |-> adc_gated == 0);
   a_trig_idle :
-  assert property (!kernel_sum_valid |-> cos_gated == 0 && sin_gated == 0 && sin_inverted == 0);
+  assert property (disable iff (!started[1])
+      !kernel_sum_valid |-> cos_gated == 0 && sin_gated == 0 && sin_negated == 0);
 
 endmodule
 
@@ -262,7 +263,7 @@ bind rqc_acq_sample rqc_acq_sample_chk u_rqc_acq_sample_chk (
     .kernel_valid    (kernel_valid),
     .cos_gated       (cos_gated),
     .sin_gated       (sin_gated),
-    .sin_inverted    (sin_inverted),
+    .sin_negated     (sin_negated),
     .product_valid   (product_valid),
     .kernel_i_reg    (kernel_i_reg),
     .kernel_q_reg    (kernel_q_reg),
