@@ -14,24 +14,24 @@ module rqc_arm_stage #(
     parameter QUBIT_BASE = 0,
     parameter PAYLOAD_W  = `RQC_TL_PAYLOAD_W
 ) (
-    input  wire                                        clk,
-    input  wire                                        core_rst_n,
-    input  wire                                        test_mode,
-    input  wire                                        rel_valid,
-    input  wire [                  `RQC_PAYLOAD_W-1:0] rel_payload,
-    input  wire [                       PAYLOAD_W-1:0] rel_store,
-    input  wire [                                 1:0] rel_pos,
-    input  wire [                                 3:0] rel_wait,
-    input  wire                                        rel_late,
-    output wire                                        arm_room,
-    input  wire [              `RQC_NUM_QUBITS*16-1:0] result_reg,
-    output reg  [  `RQC_ARM_DEPTH*`RQC_TL_CLASS_W-1:0] grp_class,
-    output reg  [            `RQC_ARM_DEPTH*TONES-1:0] grp_pass,
-    output reg  [                `RQC_ARM_DEPTH*2-1:0] grp_pos,
-    output reg  [          `RQC_ARM_DEPTH*PAYLOAD_W-1:0] grp_payload,
-    output reg  [                                 3:0] grp_unresolved_count,
-    output reg  [                                 3:0] grp_unresolved_qubit,
-    output wire                                        idle_next
+    input  wire                                      clk,
+    input  wire                                      core_rst_n,
+    input  wire                                      test_mode,
+    input  wire                                      rel_valid,
+    input  wire [                `RQC_PAYLOAD_W-1:0] rel_payload,
+    input  wire [                     PAYLOAD_W-1:0] rel_store,
+    input  wire [                               1:0] rel_pos,
+    input  wire [                               3:0] rel_wait,
+    input  wire                                      rel_late,
+    output wire                                      arm_room,
+    input  wire [            `RQC_NUM_QUBITS*16-1:0] result_reg,
+    output reg  [`RQC_ARM_DEPTH*`RQC_TL_CLASS_W-1:0] grp_class,
+    output reg  [          `RQC_ARM_DEPTH*TONES-1:0] grp_pass,
+    output reg  [              `RQC_ARM_DEPTH*2-1:0] grp_pos,
+    output reg  [      `RQC_ARM_DEPTH*PAYLOAD_W-1:0] grp_payload,
+    output reg  [                               3:0] grp_unresolved_count,
+    output reg  [                               3:0] grp_unresolved_qubit,
+    output wire                                      idle_next
 );
 
   // Lane kinds, tone lines are the rest

@@ -60,8 +60,8 @@ module rqc_timeline #(
     output wire [                             (ACQ_LINES*`RQC_RO_TONES)*8-1:0] win_mask,
     output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_credit,
     output wire [                               (ACQ_LINES*`RQC_RO_TONES)-1:0] win_shot,
-    output wire [                    (ACQ_LINES*`RQC_RO_TONES)*`RQC_TIME_W-1:0] win_time,
-    output wire [              (ACQ_LINES*`RQC_RO_TONES)*`RQC_WIN_CYCLES_W-1:0] win_delay,
+    output wire [                   (ACQ_LINES*`RQC_RO_TONES)*`RQC_TIME_W-1:0] win_time,
+    output wire [             (ACQ_LINES*`RQC_RO_TONES)*`RQC_WIN_CYCLES_W-1:0] win_delay,
     output wire [                                               ACQ_LINES-1:0] marker_valid,
     // Power and status
     output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] lane_wake,
@@ -189,12 +189,12 @@ module rqc_timeline #(
       end
 
       // Arm stage
-      wire [  SLOTS*CLASS_W-1:0] grp_class;
-      wire [    SLOTS*TONES-1:0] grp_pass;
-      wire [        SLOTS*2-1:0] grp_pos;
+      wire [       SLOTS*CLASS_W-1:0] grp_class;
+      wire [         SLOTS*TONES-1:0] grp_pass;
+      wire [             SLOTS*2-1:0] grp_pos;
       wire [SLOTS*LANE_PAYLOAD_W-1:0] grp_payload;
-      wire [                3:0] grp_unresolved_count;
-      wire [                3:0] grp_unresolved_qubit;
+      wire [                     3:0] grp_unresolved_count;
+      wire [                     3:0] grp_unresolved_qubit;
 
       rqc_arm_stage #(
           .TONES     (TONES),

@@ -12,9 +12,9 @@ module rqc_window_release (
     input  wire                             sync_clear,
     input  wire                             rel_valid,
     input  wire [                      1:0] rel_type,
-    input  wire [         `RQC_RO_TONES-1:0] rel_tones,
+    input  wire [        `RQC_RO_TONES-1:0] rel_tones,
     input  wire [          `RQC_TIME_W-1:0] rel_time,
-    input  wire [`RQC_EV_WIN_CREDIT:0] rel_window,
+    input  wire [     `RQC_EV_WIN_CREDIT:0] rel_window,
     output wire [`RQC_TL_ACQ_PAYLOAD_W-1:0] rel_store
 );
 

@@ -3,21 +3,21 @@ module rqc_arm_gate_twin #(
     parameter int TONES     = 4,
     parameter int PAYLOAD_W = 51
 ) (
-    input logic               clk,
-    input logic               core_rst_n,
-    input logic               test_mode,
-    input logic               accept,
-    input logic [        7:0] slot_valid_reg,
-    input logic [       31:0] slot_waits,
-    input logic [       23:0] slot_classes,
-    input logic [       23:0] grp_class,
-    input logic [8*TONES-1:0] grp_pass,
-    input logic [       15:0] grp_pos,
+    input logic                   clk,
+    input logic                   core_rst_n,
+    input logic                   test_mode,
+    input logic                   accept,
+    input logic [            7:0] slot_valid_reg,
+    input logic [           31:0] slot_waits,
+    input logic [           23:0] slot_classes,
+    input logic [           23:0] grp_class,
+    input logic [    8*TONES-1:0] grp_pass,
+    input logic [           15:0] grp_pos,
     input logic [8*PAYLOAD_W-1:0] grp_payload,
-    input logic [        3:0] grp_unresolved_count,
-    input logic [        3:0] grp_unresolved_qubit,
-    input logic               slots_en,
-    input logic               slots_clk
+    input logic [            3:0] grp_unresolved_count,
+    input logic [            3:0] grp_unresolved_qubit,
+    input logic                   slots_en,
+    input logic                   slots_clk
 );
 
   // Edges of the gated clock, and whether the gate passed the last one
