@@ -31,6 +31,7 @@ WINDOW_GAP = 16
 QUEUE_DEPTH = 32
 ARM_DEPTH = 8
 MIN_WINDOW = 32
+DELAY_MAX = (1 << 11) - 1
 
 
 @dataclass
@@ -58,6 +59,8 @@ class WindowInput:
     time: int
     line: int
     shown: int = None
+    shot: int = 0
+    delay: int = 0
 
     @property
     def length(self):
@@ -103,6 +106,7 @@ class _Armed:
     release: int
     leave: int
     late: bool
+    shot: int = 0
 
 
 class Timeline:
@@ -128,6 +132,7 @@ class Timeline:
         self.last_time = [None] * NUM_LANES
         self.window_limit = [None] * NUM_QUBITS
         self.window_shown = [None] * NUM_QUBITS
+        self.shot_parity = [0, 0]
         self.pending = {}
         self.late_count = [0] * NUM_LANES
         self.unresolved_count = [0] * NUM_LANES
@@ -200,7 +205,13 @@ class Timeline:
             # nor a window an older window of one of its tones
             older = [item.leave for item in self.arm[lane] if item.event.type == EV_WINDOW and item.event.tones & event.tones]
             leave = max([leave] + [cycle + 1 for cycle in older])
-        self.arm[lane].append(_Armed(event, cycle, leave, late))
+        shot = 0
+        if lane >= LANE_ACQ0:
+            # A window takes the shot parity of its place in line, which each marker flips
+            shot = self.shot_parity[lane - LANE_ACQ0]
+            if event.type == EV_MARKER:
+                self.shot_parity[lane - LANE_ACQ0] ^= 1
+        self.arm[lane].append(_Armed(event, cycle, leave, late, shot))
         self.released.append((cycle, event, late))
         if late:
             self.late_count[lane] += 1
@@ -280,6 +291,8 @@ class Timeline:
         length = max(event.win_len, MIN_WINDOW - 1) + 1
         first = mask_bits(event.tones)[0] if event.tones else 0
         last_cycle = (event.time + length - 1) >> 2
+        # Cycles after C - 8 at which the window reaches the lane
+        delay = min(cycle + ENTRY_LEAD - event.cycle, DELAY_MAX)
         for tone in mask_bits(event.tones):
             qubit = 8 * line + tone
             limit = self.window_limit[qubit]
@@ -306,4 +319,6 @@ class Timeline:
                 time=event.time,
                 line=line,
                 shown=shown,
+                shot=item.shot,
+                delay=delay,
             )
