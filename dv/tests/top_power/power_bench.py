@@ -47,24 +47,40 @@ def power_setup(program):
 
 
 def read_flop_table():
-    """{domain: (lane or None, datapath flops, all flops)} from the generated table.
+    """The generated flop table as ({domain: (lane or None, datapath flops, all flops)}, free rows).
 
     Domain "free" is the free-running clock, a domain with a lane is that
     lane's gate, and any other domain is a clock gate inside a unit, named by
-    its wrapper instance. A missing or unreadable table raises, so a test that
-    needs it fails.
+    its wrapper instance. The free domain comes in rows per unit and register
+    group, which are summed here and also returned as (unit, group, all flops).
+    A missing or unreadable table raises, so a test that needs it fails.
     """
     if not FLOP_TABLE.is_file():
         raise AssertionError(f"no flop table {FLOP_TABLE.name}; run make flop-domains")
     domains = {}
+    free_rows = []
     with FLOP_TABLE.open() as handle:
         rows = csv.DictReader(line for line in handle if not line.startswith("#"))
         for row in rows:
+            name = row["domain"]
             lane = row["lane"].strip()
-            domains[row["domain"]] = (int(lane) if lane else None, int(row["datapath"]), int(row["all"]))
+            datapath, every = int(row["datapath"]), int(row["all"])
+            if name == "free":
+                free_rows.append((row["unit"], row["group"], every))
+            if name in domains:
+                if name != "free":
+                    raise AssertionError(f"flop table {FLOP_TABLE.name} repeats domain {name}")
+                _, datapath_before, every_before = domains[name]
+                datapath, every = datapath + datapath_before, every + every_before
+            domains[name] = (int(lane) if lane else None, datapath, every)
     if "free" not in domains or len(domains) < 2:
         raise AssertionError(f"flop table {FLOP_TABLE.name} has no free-running or no gated domain")
-    return domains
+    return domains, free_rows
+
+
+def unit_of_domain(name, lane):
+    """Unit instance of a gated domain: the lanes together, or the first part of a gate's path."""
+    return "lane gates" if lane is not None else name.split(".", 1)[0]
 
 
 def check_placement(block, expected):

@@ -6,7 +6,16 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from power_bench import LANES, XY_LANES, PowerBlock, activity, count_gate_cycles, power_setup, read_flop_table
+from power_bench import (
+    LANES,
+    XY_LANES,
+    PowerBlock,
+    activity,
+    count_gate_cycles,
+    power_setup,
+    read_flop_table,
+    unit_of_domain,
+)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 WATCHDOG_US = 600
@@ -83,7 +92,7 @@ def pulse_cycles(pulses):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def idle_activity(dut):
     """Share of datapath flops clocked per cycle over 20 us with empty queues, after a program."""
-    domains = read_flop_table()
+    domains, free_rows = read_flop_table()
     block = PowerBlock(dut)
     setup = power_setup(WARM_UP)
     await block.bring_up(setup)
@@ -107,6 +116,7 @@ async def idle_activity(dut):
 
     clocked = {"datapath": 0, "all": 0}
     total = {"datapath": 0, "all": 0}
+    by_unit = {}
     for name, (lane, datapath, every) in sorted(domains.items()):
         if name == "free":
             cycles = span
@@ -118,6 +128,14 @@ async def idle_activity(dut):
         for kind, flops in (("datapath", datapath), ("all", every)):
             clocked[kind] += flops * cycles
             total[kind] += flops
+        if name != "free":
+            unit = by_unit.setdefault(unit_of_domain(name, lane), [0, 0, 0.0])
+            unit[1] += every
+            unit[2] += every * cycles / span
+    for unit_name, _, every in free_rows:
+        unit = by_unit.setdefault(unit_name, [0, 0, 0.0])
+        unit[0] += every
+        unit[2] += every
     share = {kind: clocked[kind] / (total[kind] * span) for kind in clocked}
     dut._log.info(
         f"idle stretch of {span} cycles: enabled cycles per lane {enabled}; "
@@ -125,6 +143,17 @@ async def idle_activity(dut):
         f"all flops {100 * share['all']:.2f}% of {total['all']}; "
         f"unit clock gates open in {sum(gate_cycles.values())} gate-cycles of {len(unit_gates)} gates"
     )
+
+    # Where the idle edges go
+    lines = [f"{'unit':24s} {'free bits':>10s} {'gated bits':>11s} {'clocked per cycle':>18s}"]
+    for unit_name, (free, gated, per_cycle) in sorted(by_unit.items(), key=lambda item: -item[1][2]):
+        lines.append(f"{unit_name:24s} {free:10d} {gated:11d} {per_cycle:18.1f}")
+    largest = sorted(free_rows, key=lambda row: -row[2])[:20]
+    lines.append("largest groups on the free-running clock:")
+    lines += [f"  {every:6d} {unit_name}.{group}" for unit_name, group, every in largest]
+    dut._log.info("flops clocked per idle cycle by unit\n" + "\n".join(lines))
+    open_gates = [f"{name} {cycles}" for name, cycles in sorted(gate_cycles.items()) if cycles]
+    dut._log.info(f"unit gates open in the idle stretch (cycles of {IDLE_CYCLES}): {open_gates}")
     if share["datapath"] > IDLE_SHARE_LIMIT:
         block.faults.add(f"idle datapath activity {100 * share['datapath']:.2f}% is above the 3% target")
     block.faults.finish()
