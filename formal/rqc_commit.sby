@@ -15,11 +15,19 @@ cover: depth 262
 smtbmc bitwuzla
 
 [script]
+# The bank's clock-gate wrappers are read as built around the pass-every-edge
+# cell, and the RAMs as flop arrays
+read_slang -D SYNTHESIS ICGx1_ASAP7_75t_R_open.v rqc_clock_gate.v rqc_ram_clock_gate.v --top rqc_clock_gate --top rqc_ram_clock_gate
 read_slang -U SYNTHESIS rqc_ram_sp.v rqc_calib_regs.v rqc_calib_table.v rqc_calib_bank.v rqc_commit_formal.sv --top rqc_commit_formal
+hierarchy -top rqc_commit_formal
+flatten
 prep -top rqc_commit_formal
 
 [files]
 rtl/rqc_defs.vh
+rtl/rqc_clock_gate.v
+rtl/rqc_ram_clock_gate.v
+formal/ICGx1_ASAP7_75t_R_open.v
 rtl/rqc_ram_sp.v
 rtl/rqc_calib_regs.v
 rtl/rqc_calib_table.v

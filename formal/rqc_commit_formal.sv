@@ -44,6 +44,7 @@ module rqc_commit_formal (
   rqc_calib_bank dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_mode        (1'b0),
       .rb_cal_req       (rb_cal_req),
       .rb_we            (rb_we),
       .rb_addr          (rb_addr),

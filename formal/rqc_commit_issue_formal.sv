@@ -92,6 +92,7 @@ module rqc_commit_issue_formal (
   rqc_calib_bank u_bank (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_mode        (1'b0),
       .rb_cal_req       (1'b0),
       .rb_we            (1'b0),
       .rb_addr          ('0),

@@ -1,4 +1,6 @@
 rtl/rqc_ram_sp.v
+rtl/rqc_clock_gate.v
+rtl/rqc_ram_clock_gate.v
 rtl/rqc_calib_regs.v
 rtl/rqc_calib_table.v
 rtl/rqc_calib_bank.v

@@ -11,6 +11,7 @@
 module rqc_calib_bank (
     input  wire                          clk,
     input  wire                          rst_n,
+    input  wire                          test_mode,
     // Register bus target
     input  wire                          rb_cal_req,
     input  wire                          rb_we,
@@ -106,7 +107,17 @@ module rqc_calib_bank (
     end
   end
 
-  always @(posedge clk) begin
+  wire rdata_en = go | table_rd_wait_reg;
+  wire rdata_clk;
+
+  rqc_clock_gate u_rdata_gate (
+      .clk    (clk),
+      .en     (rdata_en),
+      .test_en(test_mode),
+      .gclk   (rdata_clk)
+  );
+
+  always @(posedge rdata_clk) begin
     if (table_rd_wait_reg) begin
       rdata_reg <= table_rdata;
     end else if (go) begin
@@ -121,6 +132,7 @@ module rqc_calib_bank (
   rqc_calib_regs u_regs (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_mode  (test_mode),
       .wr_en      (go && rb_we && is_shadow),
       .wr_index   (rb_addr[10:3]),
       .wr_data    (rb_wdata),
@@ -142,6 +154,7 @@ module rqc_calib_bank (
   rqc_calib_table u_table (
       .clk       (clk),
       .rst_n     (rst_n),
+      .test_mode (test_mode),
       .host_wr_en(go && rb_we && is_table),
       .host_rd_en(go_table_read),
       .host_entry(rb_addr[12:5]),

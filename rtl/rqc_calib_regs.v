@@ -5,10 +5,13 @@
 // The host writes the shadow copy with byte strobes, and a copy strobe moves
 // the whole shadow copy into the active copy in one cycle. The active copy
 // drives the flat buses to the lanes. Both copies read back with the window
-// layout (TONE, FLUX, DISC at 8-byte offsets).
+// layout (TONE, FLUX, DISC at 8-byte offsets). Each shadow array and the
+// active copy sit behind a clock gate that opens only for their writes and
+// in reset.
 module rqc_calib_regs (
     input  wire                          clk,
     input  wire                          rst_n,
+    input  wire                          test_mode,
     // Host access, offset in 64-bit words within the window
     input  wire                          wr_en,
     input  wire [                   7:0] wr_index,
@@ -59,59 +62,104 @@ module rqc_calib_regs (
   wire wr_flux = wr_en && (wr_index[7:4] == 4'b0010);
   wire wr_disc = wr_en && (wr_index[7:4] == 4'b0011);
 
+  // Clock gates
+  wire tone_shadow_en = wr_tone | ~rst_n;
+  wire flux_shadow_en = wr_flux | ~rst_n;
+  wire disc_shadow_en = wr_disc | ~rst_n;
+  wire active_en = copy | ~rst_n;
+  wire tone_shadow_clk;
+  wire flux_shadow_clk;
+  wire disc_shadow_clk;
+  wire active_clk;
+
+  rqc_clock_gate u_tone_shadow_gate (
+      .clk    (clk),
+      .en     (tone_shadow_en),
+      .test_en(test_mode),
+      .gclk   (tone_shadow_clk)
+  );
+
+  rqc_clock_gate u_flux_shadow_gate (
+      .clk    (clk),
+      .en     (flux_shadow_en),
+      .test_en(test_mode),
+      .gclk   (flux_shadow_clk)
+  );
+
+  rqc_clock_gate u_disc_shadow_gate (
+      .clk    (clk),
+      .en     (disc_shadow_en),
+      .test_en(test_mode),
+      .gclk   (disc_shadow_clk)
+  );
+
+  rqc_clock_gate u_active_gate (
+      .clk    (clk),
+      .en     (active_en),
+      .test_en(test_mode),
+      .gclk   (active_clk)
+  );
+
   generate
     for (g = 0; g < TONES; g = g + 1) begin : g_tone
-      always @(posedge clk) begin
+      always @(posedge tone_shadow_clk) begin
         if (!rst_n) begin
           tone_shadow_reg[g] <= {TONE_W{1'b0}};
-          tone_active_reg[g] <= {TONE_W{1'b0}};
-        end else begin
-          if (wr_tone && wr_index[4:0] == g) begin
-            tone_shadow_reg[g] <= (tone_shadow_reg[g] & ~byte_mask[TONE_W-1:0])
-                | wr_bits[TONE_W-1:0];
-          end
-          if (copy) begin
-            tone_active_reg[g] <= tone_shadow_reg[g];
-          end
+        end else if (wr_tone && wr_index[4:0] == g) begin
+          tone_shadow_reg[g] <= (tone_shadow_reg[g] & ~byte_mask[TONE_W-1:0]) | wr_bits[TONE_W-1:0];
         end
       end
+
+      always @(posedge active_clk) begin
+        if (!rst_n) begin
+          tone_active_reg[g] <= {TONE_W{1'b0}};
+        end else if (copy) begin
+          tone_active_reg[g] <= tone_shadow_reg[g];
+        end
+      end
+
       assign tone_freq[32*g+:32] = tone_active_reg[g][`RQC_CAL_TONE_FREQ];
       assign tone_amp[16*g+:16]  = tone_active_reg[g][`RQC_CAL_TONE_AMP];
     end
 
     for (g = 0; g < FLUX; g = g + 1) begin : g_flux
-      always @(posedge clk) begin
+      always @(posedge flux_shadow_clk) begin
         if (!rst_n) begin
           flux_shadow_reg[g] <= {FLUX_W{1'b0}};
-          flux_active_reg[g] <= {FLUX_W{1'b0}};
-        end else begin
-          if (wr_flux && wr_index[3:0] == g) begin
-            flux_shadow_reg[g] <= (flux_shadow_reg[g] & ~byte_mask[FLUX_W-1:0])
-                | wr_bits[FLUX_W-1:0];
-          end
-          if (copy) begin
-            flux_active_reg[g] <= flux_shadow_reg[g];
-          end
+        end else if (wr_flux && wr_index[3:0] == g) begin
+          flux_shadow_reg[g] <= (flux_shadow_reg[g] & ~byte_mask[FLUX_W-1:0]) | wr_bits[FLUX_W-1:0];
         end
       end
+
+      always @(posedge active_clk) begin
+        if (!rst_n) begin
+          flux_active_reg[g] <= {FLUX_W{1'b0}};
+        end else if (copy) begin
+          flux_active_reg[g] <= flux_shadow_reg[g];
+        end
+      end
+
       assign flux_scale[16*g+:16]  = flux_active_reg[g][`RQC_CAL_FLUX_SCALE];
       assign flux_offset[16*g+:16] = flux_active_reg[g][`RQC_CAL_FLUX_OFFSET];
     end
 
     for (g = 0; g < QUBITS; g = g + 1) begin : g_disc
-      always @(posedge clk) begin
+      always @(posedge disc_shadow_clk) begin
         if (!rst_n) begin
           disc_shadow_reg[g] <= {DISC_W{1'b0}};
-          disc_active_reg[g] <= {DISC_W{1'b0}};
-        end else begin
-          if (wr_disc && wr_index[3:0] == g) begin
-            disc_shadow_reg[g] <= (disc_shadow_reg[g] & ~byte_mask) | wr_bits;
-          end
-          if (copy) begin
-            disc_active_reg[g] <= disc_shadow_reg[g];
-          end
+        end else if (wr_disc && wr_index[3:0] == g) begin
+          disc_shadow_reg[g] <= (disc_shadow_reg[g] & ~byte_mask) | wr_bits;
         end
       end
+
+      always @(posedge active_clk) begin
+        if (!rst_n) begin
+          disc_active_reg[g] <= {DISC_W{1'b0}};
+        end else if (copy) begin
+          disc_active_reg[g] <= disc_shadow_reg[g];
+        end
+      end
+
       assign disc_cos[16*g+:16] = disc_active_reg[g][`RQC_CAL_DISC_COS];
       assign disc_sin[16*g+:16] = disc_active_reg[g][`RQC_CAL_DISC_SIN];
       assign disc_thr[32*g+:32] = disc_active_reg[g][`RQC_CAL_DISC_THR];

@@ -6,10 +6,12 @@
 // holding register, and the beat at offset 0x18 writes the merged entry to the
 // shadow RAM. A copy reads one shadow entry a cycle and writes it into the
 // active RAM the cycle after, so the whole table moves in 257 cycles. Issue
-// reads the active RAM, which it never does while a copy runs.
+// reads the active RAM, which it never does while a copy runs. The holding
+// register and each RAM sit behind a clock gate of their own.
 module rqc_calib_table (
     input  wire                       clk,
     input  wire                       rst_n,
+    input  wire                       test_mode,
     // Host access to the shadow copy
     input  wire                       host_wr_en,
     input  wire                       host_rd_en,
@@ -45,7 +47,17 @@ module rqc_calib_table (
     end
   end
 
-  always @(posedge clk) begin
+  wire hold_en = host_wr_en;
+  wire hold_clk;
+
+  rqc_clock_gate u_hold_gate (
+      .clk    (clk),
+      .en     (hold_en),
+      .test_en(test_mode),
+      .gclk   (hold_clk)
+  );
+
+  always @(posedge hold_clk) begin
     if (host_wr_en) begin
       hold_reg <= merged_entry;
     end
@@ -92,11 +104,32 @@ module rqc_calib_table (
   wire [        7:0] shadow_addr = reading_reg ? rd_ptr_reg : host_entry;
   wire [ENTRY_W-1:0] shadow_rdata;
 
+  // RAM clock gates
+  wire               active_cs = writing_reg || op_rd_en;
+  wire               shadow_ram_clk;
+  wire               active_ram_clk;
+
+  rqc_ram_clock_gate u_shadow_ram_gate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .cs       (shadow_cs),
+      .gclk     (shadow_ram_clk)
+  );
+
+  rqc_ram_clock_gate u_active_ram_gate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .cs       (active_cs),
+      .gclk     (active_ram_clk)
+  );
+
   rqc_ram_sp #(
       .DEPTH(`RQC_OP_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_shadow_ram (
-      .clk  (clk),
+      .clk  (shadow_ram_clk),
       .cs   (shadow_cs),
       .we   (!reading_reg && host_write_entry),
       .addr (shadow_addr),
@@ -120,8 +153,8 @@ module rqc_calib_table (
       .DEPTH(`RQC_OP_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_active_ram (
-      .clk  (clk),
-      .cs   (writing_reg || op_rd_en),
+      .clk  (active_ram_clk),
+      .cs   (active_cs),
       .we   (writing_reg),
       .addr (writing_reg ? wr_ptr_reg : op_rd_addr),
       .wdata(shadow_rdata),

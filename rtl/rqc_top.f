@@ -1,4 +1,5 @@
 -f rtl/common.f
+rtl/rqc_ram_clock_gate.v
 rtl/rqc_host_fifo.v
 rtl/rqc_axi_burst.v
 rtl/rqc_host_decode.v

@@ -363,6 +363,7 @@ module rqc_top #(
   rqc_calib_bank u_calib_bank (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_mode        (test_mode),
       .rb_cal_req       (rb_cal_req),
       .rb_we            (rb_we),
       .rb_addr          (rb_addr),

@@ -110,6 +110,7 @@ class Bench:
         self.op_reads = 0
         self.copy_cycles = []
         dut.rst_n.value = 0
+        dut.test_mode.value = 0
         dut.rb_cal_req.value = 0
         dut.rb_we.value = 0
         dut.rb_addr.value = 0

@@ -1,0 +1,132 @@
+`include "rqc_defs.vh"
+
+// Concurrent twins of the gate proof's properties for the calibration bank
+
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(48),
+    .WORDS(`RQC_NUM_TONES)
+) u_tone_shadow_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (tone_shadow_en),
+    .gclk     (tone_shadow_clk),
+    .request  (wr_tone || !rst_n),
+    .words    (tone_shadow_reg)
+);
+
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(32),
+    .WORDS(`RQC_NUM_FLUX)
+) u_flux_shadow_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (flux_shadow_en),
+    .gclk     (flux_shadow_clk),
+    .request  (wr_flux || !rst_n),
+    .words    (flux_shadow_reg)
+);
+
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(64),
+    .WORDS(`RQC_NUM_QUBITS)
+) u_disc_shadow_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (disc_shadow_en),
+    .gclk     (disc_shadow_clk),
+    .request  (wr_disc || !rst_n),
+    .words    (disc_shadow_reg)
+);
+
+// The three active arrays share one gate
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(48),
+    .WORDS(`RQC_NUM_TONES)
+) u_tone_active_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (active_en),
+    .gclk     (active_clk),
+    .request  (copy || !rst_n),
+    .words    (tone_active_reg)
+);
+
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(32),
+    .WORDS(`RQC_NUM_FLUX)
+) u_flux_active_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (active_en),
+    .gclk     (active_clk),
+    .request  (copy || !rst_n),
+    .words    (flux_active_reg)
+);
+
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(64),
+    .WORDS(`RQC_NUM_QUBITS)
+) u_disc_active_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (active_en),
+    .gclk     (active_clk),
+    .request  (copy || !rst_n),
+    .words    (disc_active_reg)
+);
+
+bind rqc_calib_table rqc_gate_group_chk #(
+    .WIDTH(`RQC_OP_ENTRY_W)
+) u_hold_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (hold_en),
+    .gclk     (hold_clk),
+    .request  (host_wr_en),
+    .words    ('{hold_reg})
+);
+
+// The RAM arrays are left to the chip-select request, since comparing them
+// whole every cycle would dominate the simulation
+bind rqc_calib_table rqc_gate_group_chk #(
+    .WIDTH(`RQC_OP_ENTRY_W)
+) u_shadow_ram_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (u_shadow_ram_gate.en),
+    .gclk     (shadow_ram_clk),
+    .request  (shadow_cs),
+    .words    ('{u_shadow_ram.g_flops.rdata_reg})
+);
+
+bind rqc_calib_table rqc_gate_group_chk #(
+    .WIDTH(`RQC_OP_ENTRY_W)
+) u_active_ram_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (u_active_ram_gate.en),
+    .gclk     (active_ram_clk),
+    .request  (u_active_ram.cs),
+    .words    ('{u_active_ram.g_flops.rdata_reg})
+);
+
+bind rqc_calib_bank rqc_gate_group_chk #(
+    .WIDTH(64)
+) u_rdata_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (rdata_en),
+    .gclk     (rdata_clk),
+    .request  (go || table_rd_wait_reg),
+    .words    ('{rdata_reg})
+);
