@@ -14,6 +14,7 @@ module rqc_axi_read #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        test_mode,
     // AXI read channels
     input  wire [            ID_W-1:0] s_axi_arid,
     input  wire [ `RQC_AXI_ADDR_W-1:0] s_axi_araddr,
@@ -83,14 +84,15 @@ module rqc_axi_read #(
       .WIDTH(AR_W),
       .DEPTH(2)
   ) u_ar_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_axi_arvalid),
-      .s_ready(ar_fifo_ready),
-      .s_data ({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}),
-      .m_valid(ar_valid),
-      .m_ready(ar_pop),
-      .m_data (ar_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .s_valid  (s_axi_arvalid),
+      .s_ready  (ar_fifo_ready),
+      .s_data   ({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}),
+      .m_valid  (ar_valid),
+      .m_ready  (ar_pop),
+      .m_data   (ar_data)
   );
 
   // Gated with rst_n like the write channels
@@ -335,14 +337,15 @@ module rqc_axi_read #(
       .WIDTH(R_W),
       .DEPTH(R_DEPTH)
   ) u_r_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(r_push),
-      .s_ready(r_fifo_ready),
-      .s_data (r_push_data),
-      .m_valid(r_valid),
-      .m_ready(s_axi_rready),
-      .m_data (r_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .s_valid  (r_push),
+      .s_ready  (r_fifo_ready),
+      .s_data   (r_push_data),
+      .m_valid  (r_valid),
+      .m_ready  (s_axi_rready),
+      .m_data   (r_data)
   );
 
   assign s_axi_rvalid = r_valid && rst_n;

@@ -12,6 +12,7 @@ module rqc_axi_write #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        test_mode,
     // AXI write channels
     input  wire [            ID_W-1:0] s_axi_awid,
     input  wire [ `RQC_AXI_ADDR_W-1:0] s_axi_awaddr,
@@ -82,14 +83,15 @@ module rqc_axi_write #(
       .WIDTH(AW_W),
       .DEPTH(2)
   ) u_aw_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_axi_awvalid),
-      .s_ready(aw_fifo_ready),
-      .s_data ({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}),
-      .m_valid(aw_valid),
-      .m_ready(aw_pop),
-      .m_data (aw_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .s_valid  (s_axi_awvalid),
+      .s_ready  (aw_fifo_ready),
+      .s_data   ({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}),
+      .m_valid  (aw_valid),
+      .m_ready  (aw_pop),
+      .m_data   (aw_data)
   );
 
   wire        w_fifo_ready;
@@ -101,14 +103,15 @@ module rqc_axi_write #(
       .WIDTH(72),
       .DEPTH(2)
   ) u_w_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_axi_wvalid),
-      .s_ready(w_fifo_ready),
-      .s_data ({s_axi_wstrb, s_axi_wdata}),
-      .m_valid(w_valid),
-      .m_ready(beat_done),
-      .m_data (w_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .s_valid  (s_axi_wvalid),
+      .s_ready  (w_fifo_ready),
+      .s_data   ({s_axi_wstrb, s_axi_wdata}),
+      .m_valid  (w_valid),
+      .m_ready  (beat_done),
+      .m_data   (w_data)
   );
 
   wire           b_fifo_ready;
@@ -121,14 +124,15 @@ module rqc_axi_write #(
       .WIDTH(B_W),
       .DEPTH(2)
   ) u_b_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(b_push),
-      .s_ready(b_fifo_ready),
-      .s_data (b_push_data),
-      .m_valid(b_valid),
-      .m_ready(s_axi_bready),
-      .m_data (b_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .s_valid  (b_push),
+      .s_ready  (b_fifo_ready),
+      .s_data   (b_push_data),
+      .m_valid  (b_valid),
+      .m_ready  (s_axi_bready),
+      .m_data   (b_data)
   );
 
   // Gating with rst_n keeps every handshake low in all reset cycles, the

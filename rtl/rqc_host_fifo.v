@@ -3,13 +3,15 @@
 // Entries stay where they were written and a read pointer picks the head, so
 // a late push or pop only reaches the pointers and the write enables, never
 // every stored bit. The FIFO is meant for two to five entries on the AXI
-// channels; s_ready is high whenever the FIFO will have room next cycle.
+// channels; s_ready is high whenever the FIFO will have room next cycle. The
+// entries sit behind a clock gate that opens for a push.
 module rqc_host_fifo #(
     parameter WIDTH = 64,
     parameter DEPTH = 2
 ) (
     input  wire             clk,
     input  wire             rst_n,
+    input  wire             test_mode,
     input  wire             s_valid,
     output wire             s_ready,
     input  wire [WIDTH-1:0] s_data,
@@ -64,6 +66,17 @@ module rqc_host_fifo #(
     end
   end
 
+  // Storage clock gate
+  wire storage_en = push;
+  wire storage_clk;
+
+  rqc_clock_gate u_storage_gate (
+      .clk    (clk),
+      .en     (storage_en),
+      .test_en(test_mode),
+      .gclk   (storage_clk)
+  );
+
   // Storage and head select
   // The head is an AND-OR over the entries, so a pointer past the last entry
   // reads zero rather than an undefined array element.
@@ -75,7 +88,7 @@ module rqc_host_fifo #(
     for (g = 0; g < DEPTH; g = g + 1) begin : g_entry
       localparam [POINTER_W-1:0] SLOT = g;
 
-      always @(posedge clk) begin
+      always @(posedge storage_clk) begin
         if (push && write_ptr_reg == SLOT) begin
           entry_reg[g] <= s_data;
         end

@@ -7,12 +7,14 @@
 // envelope, weight) and write the whole word when the beat with its high half
 // arrives. Reads go out on the same bus one at a time, and the data the lanes
 // return two cycles after the request is ORed here. A write beat always wins
-// the bus over a read in the same cycle.
+// the bus over a read in the same cycle. The holding registers and the bus
+// fields sit behind one clock gate that opens for a beat or a read request.
 module rqc_host_lmem #(
     parameter TONE_LINES = 6
 ) (
     input  wire                                   clk,
     input  wire                                   rst_n,
+    input  wire                                   test_mode,
     // Write engine
     input  wire                                   wr_valid,
     input  wire [            `RQC_LMEM_SEL_W-1:0] wr_sel,
@@ -65,7 +67,17 @@ module rqc_host_lmem #(
     end
   end
 
-  always @(posedge clk) begin
+  wire word_en = wr_valid | rd_req;
+  wire word_clk;
+
+  rqc_clock_gate u_word_gate (
+      .clk    (clk),
+      .en     (word_en),
+      .test_en(test_mode),
+      .gclk   (word_clk)
+  );
+
+  always @(posedge word_clk) begin
     if (wr_valid) begin
       case (wr_kind)
         KIND_TONE[1:0]: hold_tone_reg <= merged_word;
@@ -95,7 +107,7 @@ module rqc_host_lmem #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge word_clk) begin
     if (wr_launch) begin
       sel_reg   <= wr_sel;
       addr_reg  <= wr_addr;

@@ -6,10 +6,13 @@
 // program RAM, the pipeline on the scratchpad), then the host's write engine,
 // then its read engine, so a host write and read of one word in one cycle
 // see the write first. The core's read data is held in a register of its own
-// because host reads in later cycles move the RAM output.
+// because host reads in later cycles move the RAM output. Each RAM and its
+// hold register sit behind a clock gate that opens in a select cycle and the
+// cycle after it.
 module rqc_host_mem (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        test_mode,
     // Program fetch
     input  wire                        prog_rd_en,
     input  wire [`RQC_PROG_ADDR_W-1:0] prog_rd_addr,
@@ -64,11 +67,21 @@ module rqc_host_mem (
     end
   end
 
+  wire prog_clk;
+
+  rqc_ram_clock_gate u_prog_gate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .cs       (prog_cs),
+      .gclk     (prog_clk)
+  );
+
   rqc_ram_sp #(
       .DEPTH(`RQC_PROG_DEPTH),
       .WIDTH(32)
   ) u_prog_ram (
-      .clk  (clk),
+      .clk  (prog_clk),
       .cs   (prog_cs),
       .we   (prog_we),
       .addr (prog_addr),
@@ -98,11 +111,21 @@ module rqc_host_mem (
     end
   end
 
+  wire spad_clk;
+
+  rqc_ram_clock_gate u_spad_gate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .cs       (spad_cs),
+      .gclk     (spad_clk)
+  );
+
   rqc_ram_sp #(
       .DEPTH(`RQC_SPAD_DEPTH),
       .WIDTH(32)
   ) u_spad_ram (
-      .clk  (clk),
+      .clk  (spad_clk),
       .cs   (spad_cs),
       .we   (spad_ram_we),
       .addr (spad_ram_addr),
@@ -126,10 +149,13 @@ module rqc_host_mem (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge prog_clk) begin
     if (fetch_d1_reg) begin
       fetch_hold_reg <= prog_ram_rdata;
     end
+  end
+
+  always @(posedge spad_clk) begin
     if (spad_rd_d1_reg) begin
       spad_hold_reg <= spad_ram_rdata;
     end

@@ -1,4 +1,6 @@
 rtl/rqc_ram_sp.v
+rtl/rqc_clock_gate.v
+rtl/rqc_ram_clock_gate.v
 rtl/rqc_host_fifo.v
 rtl/rqc_axi_burst.v
 rtl/rqc_host_decode.v

@@ -13,6 +13,7 @@ module rqc_host_port #(
 ) (
     input  wire                                   clk,
     input  wire                                   rst_n,
+    input  wire                                   test_mode,
     // AXI write address
     input  wire [               AXI_ID_WIDTH-1:0] s_axi_awid,
     input  wire [            `RQC_AXI_ADDR_W-1:0] s_axi_awaddr,
@@ -196,6 +197,7 @@ module rqc_host_port #(
   ) u_write (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_mode       (test_mode),
       .s_axi_awid      (s_axi_awid),
       .s_axi_awaddr    (s_axi_awaddr),
       .s_axi_awlen     (s_axi_awlen),
@@ -249,6 +251,7 @@ module rqc_host_port #(
   ) u_read (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_mode      (test_mode),
       .s_axi_arid     (s_axi_arid),
       .s_axi_araddr   (s_axi_araddr),
       .s_axi_arlen    (s_axi_arlen),
@@ -334,6 +337,7 @@ module rqc_host_port #(
   rqc_host_mem u_mem (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_mode      (test_mode),
       .prog_rd_en     (prog_rd_en),
       .prog_rd_addr   (prog_rd_addr),
       .prog_rd_data   (prog_rd_data),
@@ -360,6 +364,7 @@ module rqc_host_port #(
   rqc_host_regbus u_regbus (
       .clk         (clk),
       .rst_n       (rst_n),
+      .test_mode   (test_mode),
       .wr_req      (wr_rb_req),
       .wr_target   (wr_rb_target),
       .wr_addr     (wr_rb_addr),
@@ -395,6 +400,7 @@ module rqc_host_port #(
   ) u_lmem (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_mode         (test_mode),
       .wr_valid          (wr_lm_valid),
       .wr_sel            (wr_lm_sel),
       .wr_addr           (wr_lm_addr),

@@ -5,10 +5,12 @@
 // One access is outstanding at a time. When both engines ask in the same
 // cycle the write goes first, so a read of the same register returns the
 // written value. The bus fields are registers loaded at the request and held
-// until the target's acknowledge.
+// until the target's acknowledge, behind a clock gate that opens for a
+// request while the bus is free.
 module rqc_host_regbus (
     input  wire                       clk,
     input  wire                       rst_n,
+    input  wire                       test_mode,
     // Write engine
     input  wire                       wr_req,
     input  wire [                1:0] wr_target,
@@ -107,7 +109,17 @@ module rqc_host_regbus (
     end
   end
 
-  always @(posedge clk) begin
+  wire field_en = ~busy_reg & (wr_req | rd_req);
+  wire field_clk;
+
+  rqc_clock_gate u_field_gate (
+      .clk    (clk),
+      .en     (field_en),
+      .test_en(test_mode),
+      .gclk   (field_clk)
+  );
+
+  always @(posedge field_clk) begin
     if (launch_wr) begin
       addr_reg  <= wr_addr;
       wdata_reg <= wr_wdata;

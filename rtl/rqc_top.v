@@ -257,6 +257,7 @@ module rqc_top #(
   ) u_host_port (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_mode         (test_mode),
       .s_axi_awid        (s_axi_awid),
       .s_axi_awaddr      (s_axi_awaddr),
       .s_axi_awlen       (s_axi_awlen),

@@ -269,7 +269,10 @@ class HostPortEnv:
         for name in AXI_MASTER_INPUTS:
             getattr(dut, f"s_axi_{name}").value = 0
         dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.test_mode.value = 0
+        # Starting low lets the clock gates take the reset enables before the
+        # first edge
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         self.targets = {name: RegBusTarget(self, name) for name in RB_TARGETS}
         for target in self.targets.values():
             cocotb.start_soon(target.run())
