@@ -1,3 +1,4 @@
+rtl/rqc_clock_gate.v
 rtl/rqc_alu.v
 rtl/rqc_decode.v
 rtl/rqc_regfile.v

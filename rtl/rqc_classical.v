@@ -4,7 +4,9 @@
 // in ID, and resolve branches, loops, halts and scratchpad address checks in
 // EX, which is the commit point. Quantum instructions leave EX into a one-entry
 // output register towards the issue FIFO, and FMR waits in EX until issue has
-// taken everything before it and the qubit's result has caught up.
+// taken everything before it and the qubit's result has caught up. The
+// register file, the loop counters and the stage data sit behind clock gates
+// that shut while the core is halted or stalled.
 `include "rqc_defs.vh"
 
 module rqc_classical #(
@@ -14,6 +16,7 @@ module rqc_classical #(
     input wire clk,
     input wire rst_n,
     input wire core_rst_n,
+    input wire test_mode,
 
     // Control
     input  wire            run_pulse,
@@ -210,11 +213,21 @@ module rqc_classical #(
   wire wb_writes = wb_valid_reg && wb_we_reg;
   wire [31:0] wb_value = wb_load_reg ? spad_rdata : wb_result_reg;
 
+  wire regfile_en = wb_writes | rst;
+  wire regfile_clk;
+
+  rqc_clock_gate u_regfile_gate (
+      .clk    (clk),
+      .en     (regfile_en),
+      .test_en(test_mode),
+      .gclk   (regfile_clk)
+  );
+
   rqc_regfile #(
       .WIDTH(32),
       .COUNT(32)
   ) u_regfile (
-      .clk      (clk),
+      .clk      (regfile_clk),
       .rst      (rst),
       .rd_addr_a(dec_rs1),
       .rd_data_a(rf_a),
@@ -300,11 +313,23 @@ module rqc_classical #(
   wire loop_write = ex_commit && (ex_lset_reg || ex_lsetr_reg || (ex_loop_reg && loop_nonzero));
   wire [31:0] loop_write_value = ex_lset_reg ? ex_imm_reg : ex_lsetr_reg ? op_a : loop_value - 32'd1;
 
+  // The gate opens for any loop instruction in EX, since loop_write waits for
+  // the commit decision, which comes too late for a gate enable.
+  wire loop_en = (ex_valid_reg & (ex_lset_reg | ex_lsetr_reg | ex_loop_reg)) | rst;
+  wire loop_clk;
+
+  rqc_clock_gate u_loop_gate (
+      .clk    (clk),
+      .en     (loop_en),
+      .test_en(test_mode),
+      .gclk   (loop_clk)
+  );
+
   rqc_loop_counters #(
       .WIDTH(32),
       .COUNT(4)
   ) u_loop_counters (
-      .clk     (clk),
+      .clk     (loop_clk),
       .rst     (rst),
       .rd_index(ex_loop_index_reg),
       .rd_value(loop_value),
@@ -395,6 +420,29 @@ module rqc_classical #(
 
   // ---------------------------------------------------------------- ID to EX
 
+  // Stage data clock gates
+  // A stall reloads ex_a and ex_b with the forwarded operands, which differ
+  // from the held ones only while MEM or WB still holds a result. The stall
+  // decision is the latest term of both enables, and the redirect is kept out.
+  wire ex_en = (id_valid_reg & ~ex_hold) | (ex_hold & (mem_valid_reg | wb_valid_reg));
+  wire late_en = (ex_valid_reg & ~ex_hold) | mem_valid_reg;
+  wire ex_clk;
+  wire late_clk;
+
+  rqc_clock_gate u_ex_gate (
+      .clk    (clk),
+      .en     (ex_en),
+      .test_en(test_mode),
+      .gclk   (ex_clk)
+  );
+
+  rqc_clock_gate u_late_gate (
+      .clk    (clk),
+      .en     (late_en),
+      .test_en(test_mode),
+      .gclk   (late_clk)
+  );
+
   always @(posedge clk) begin
     if (rst) begin
       ex_valid_reg <= 1'b0;
@@ -405,7 +453,7 @@ module rqc_classical #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge ex_clk) begin
     if (ex_hold) begin
       // Keep the operands current while MEM and WB drain under the stall
       ex_a_reg <= op_a;
@@ -490,7 +538,7 @@ module rqc_classical #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge late_clk) begin
     if (qi_load) begin
       m_qi_kind_reg <= ex_qi_kind_reg;
       m_qi_data_reg <= qi_data;
@@ -511,7 +559,7 @@ module rqc_classical #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge late_clk) begin
     if (ex_commit) begin
       mem_rd_reg <= ex_rd_reg;
       mem_result_reg <= ex_result;
@@ -541,7 +589,7 @@ module rqc_classical #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge late_clk) begin
     if (mem_valid_reg) begin
       wb_rd_reg <= mem_rd_reg;
       wb_result_reg <= mem_result_reg;

@@ -396,6 +396,7 @@ module rqc_top #(
       .clk         (clk),
       .rst_n       (rst_n),
       .core_rst_n  (core_rst_n),
+      .test_mode   (test_mode),
       .run_pulse   (run_pulse),
       .stop_pulse  (stop_pulse),
       .start_pc    (start_pc),

@@ -94,8 +94,11 @@ class ClassicalEnv:
         dut = self.dut
         dut.rst_n.value = 0
         dut.core_rst_n.value = 0
+        dut.test_mode.value = 0
         self._drive_idle()
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        # Starting low lets the clock gates take the reset enables before the
+        # first edge of each test's clock
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
         for _ in range(4):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1

@@ -26,9 +26,9 @@ module rqc_cp_issue_tb (
     output wire [  7:0] op_rd_addr,
     input  wire [255:0] op_rd_data,
 
-    output wire [  `RQC_NUM_LANES-1:0] m_q_valid,
+    output wire [`RQC_NUM_LANES-1:0] m_q_valid,
     output wire [`RQC_NUM_LANES*128-1:0] m_q_entry,
-    input  wire [  `RQC_NUM_LANES-1:0] m_q_ready,
+    input wire [`RQC_NUM_LANES-1:0] m_q_ready,
 
     input  wire [ 47:0] timebase,
     input  wire [255:0] result_reg,
@@ -54,6 +54,7 @@ module rqc_cp_issue_tb (
       .clk         (clk),
       .rst_n       (rst_n),
       .core_rst_n  (core_rst_n),
+      .test_mode   (1'b0),
       .run_pulse   (run_pulse),
       .stop_pulse  (stop_pulse),
       .start_pc    (start_pc),
