@@ -206,6 +206,8 @@ module rqc_gate_timeline_formal (
   logic [1023:0] acq_group_reg;
   logic [63:0] count0_reg;
   logic [63:0] count1_reg;
+  logic read_pass_reg;
+  logic [63:0] rb_rdata_reg;
 
   always @(posedge clk) begin
     queue_pass_reg  <= u_queue.storage_en || test_mode;
@@ -220,6 +222,8 @@ module rqc_gate_timeline_formal (
     acq_group_reg   <= acq_group;
     count0_reg      <= count0;
     count1_reg      <= count1;
+    read_pass_reg   <= u_counters.read_en || test_mode;
+    rb_rdata_reg    <= rb_rdata;
   end
 
   // Properties
@@ -266,6 +270,9 @@ module rqc_gate_timeline_formal (
       a_count_held :
       assert ((count_pass_reg[0] || count0 == count0_reg) &&
                              (count_pass_reg[1] || count1 == count1_reg));
+      a_read_request : assert (!rb_req || u_counters.read_en);
+      a_read_reset : assert (rst_n || u_counters.read_en);
+      a_read_held : assert (read_pass_reg || rb_rdata == rb_rdata_reg);
 `endif
 
       c_queue_shut : cover (core_rst_n && !u_queue.storage_en && !test_mode);

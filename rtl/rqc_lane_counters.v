@@ -5,7 +5,8 @@
 // Lane n's pair reads at BASE + 8n, the low counter in [31:0] and the high
 // one in [63:32]. The counters are reset by rst_n alone and wrap. Writes are
 // acknowledged and ignored. Each lane's pair sits behind its own clock gate,
-// which opens for an increment and in reset.
+// which opens for an increment and in reset, and the read data behind one
+// that opens for a request.
 module rqc_lane_counters #(
     parameter LANES = `RQC_NUM_LANES,
     parameter INC_W = 4,
@@ -83,15 +84,29 @@ module rqc_lane_counters #(
     end
   end
 
+  wire read_en = rb_req | ~rst_n;
+  wire read_clk;
+
+  rqc_clock_gate u_read_gate (
+      .clk    (clk),
+      .en     (read_en),
+      .test_en(test_mode),
+      .gclk   (read_clk)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rb_ack   <= 1'b0;
-      rb_rdata <= 64'd0;
+      rb_ack <= 1'b0;
     end else begin
       rb_ack <= rb_req;
-      if (rb_req) begin
-        rb_rdata <= read_word;
-      end
+    end
+  end
+
+  always @(posedge read_clk) begin
+    if (!rst_n) begin
+      rb_rdata <= 64'd0;
+    end else if (rb_req) begin
+      rb_rdata <= read_word;
     end
   end
 

@@ -68,3 +68,15 @@ bind rqc_lane_counters rqc_counter_gate_twin #(
     .count_en   (count_en),
     .count_words(count_words)
 );
+
+bind rqc_lane_counters rqc_gate_group_chk #(
+    .WIDTH(64)
+) u_read_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (read_en),
+    .gclk     (read_clk),
+    .request  (rb_req || !rst_n),
+    .words    ('{rb_rdata})
+);
