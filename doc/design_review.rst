@@ -245,3 +245,39 @@ unit testbench as one-off cases, which are not in the suite.
        RUN take effect only once issue is idle, and say which in the
        specification.
      - Not written
+   * - A RAM clock gate opens in a select cycle and the cycle after it, from
+       a delayed select that resets to zero. A read in the first ``rst_n``
+       cycle sets the wrapper's read flag at that edge while the delayed
+       select resets, so the gate shuts with the flag set. The output still
+       shows the read word, because the gated macro holds it, but the
+       registers no longer match the ungated design.
+     - Low
+     - Fixed before the gates were written. ``rqc_ram_clock_gate`` opens
+       during ``rst_n`` and its delayed select resets to one, so the edge
+       after a read always passes.
+     - ``make formal``: ``rqc_gate_calib``, ``rqc_gate_host`` (held
+       assertions with ``rst_n`` free after the start); the gate checkers in
+       ``calib_bank`` and ``host_port``
+   * - The host port takes an AXI address in a reset cycle, because a FIFO's
+       registered ready is one from the first reset edge on. The pointers
+       are held in reset, so the address is lost and no response comes.
+     - None
+     - Not a fault. Every ready and valid pin of the port is ANDed with
+       ``rst_n``, so no handshake completes in reset. A push inside the
+       FIFO in reset only writes an entry that nothing reads.
+     - The reset assertion of ``rqc_axi_chk`` in every host port and
+       top-level test; ``host_port``: first_cycle_after_reset,
+       reset_in_mid_burst
+   * - A gate enable built from a request of the same cycle has less time
+       than a data pin, because the gate's clock pin sits ahead of the
+       flops it drives. The cases are the issue lookup request (active table
+       RAM), an AXI valid pin (channel FIFOs) and the EX stall decision
+       (classical stage data).
+     - Timing risk
+     - The loop counter gate uses a registered superset instead of the
+       commit decision, and no enable uses the branch redirect. The three
+       requests above stay, because a registered superset would keep those
+       gates open for most of a busy stretch. Synthesis and the router time
+       the gate enables as clock-gating checks.
+     - Not yet run: ``make pnr UNIT=rqc_calib_bank``, ``rqc_host_port`` and
+       ``rqc_classical`` after the gates
