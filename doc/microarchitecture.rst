@@ -19,8 +19,9 @@ Lane datapaths run on gated clocks from the power manager, ``lane_clk[n]``
 for lane ``n``. The clock gate passes the rising edge that ends cycle ``c`` when
 the lane enable is high in cycle ``c``, so a request presented in cycle ``c``
 must raise the enable in that cycle. Phase accumulators and the units
-outside the lanes run on ``clk``. The timeline and the power manager also gate
-their own large register arrays, as the power manager section describes.
+outside the lanes run on ``clk``. The timeline, the power manager, the
+calibration bank, the host port and the classical pipeline also gate their
+own large register groups, as the power manager section describes.
 ``test_mode`` opens every gate.
 
 Register bus
@@ -214,8 +215,8 @@ state is core-side, so it resets on either reset.
 
    * - Group
      - Signals
-   * - Resets
-     - ``rst_n``, ``core_rst_n``
+   * - Resets and test
+     - ``rst_n``, ``core_rst_n``, ``test_mode``
    * - Control
      - in ``run_pulse``, ``stop_pulse``, ``start_pc[13:0]``; out
        ``core_state[1:0]``, ``halt_pc[13:0]``, ``halt_cause[3:0]``,
@@ -1205,3 +1206,156 @@ the tone lanes.
    * - Behind a gate
      - 0
      - 133,888
+
+Gates on the free-running clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the lanes, queues and arm slots gated, the registers left on ``clk``
+still took about an eighth of the block's flop clock edges in an idle
+stretch, and at 4 K the clock tree into them costs more than the datapath.
+So every register group of more than about 64 bits that holds its value
+while the block idles has a gate of its own in the unit that owns it. An
+enable is either a register output with a little decode, or a request in its
+own cycle, and it opens the gate for the edge that ends that cycle. Every
+gate whose registers have a reset is open during that reset.
+
+A RAM wrapper is gated as a whole through ``rqc_ram_clock_gate``, which opens
+in a select cycle and the cycle after it, when the wrapper keeps the read
+word. Its delayed select resets to one, so a read in the last reset cycle
+still gets that second edge. The macro then sees no clock between accesses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Gate
+     - Registers behind it
+     - Bits
+     - Enable
+   * - Calibration bank
+     - tone, flux and discriminator shadow, one gate each
+     - the shadow arrays
+     - 1,536, 512, 1,024
+     - a host write to that array, or ``rst_n`` low
+   * - Calibration bank
+     - active copy
+     - the three active arrays
+     - 3,072
+     - the copy strobe of the commit's first cycle, or ``rst_n`` low
+   * - Calibration bank
+     - table holding register
+     - the merged entry
+     - 256
+     - a host write to the table window
+   * - Calibration bank
+     - shadow and active table RAMs, one gate each
+     - the macro and the wrapper's read hold
+     - 257 each
+     - the RAM's select, or the delayed select
+   * - Calibration bank
+     - read data
+     - the register bus read word
+     - 64
+     - an access that goes ahead, or the table read's second cycle
+   * - Host port
+     - one per channel FIFO (AW, W, B, AR, R)
+     - the entries
+     - 74, 144, 12, 74, 355
+     - a push
+   * - Host port
+     - lane memory words
+     - the three holding words and the bus fields
+     - 527
+     - a write beat or a read request
+   * - Host port
+     - register bus fields
+     - address, write data and strobes
+     - 89
+     - a request while the bus is free
+   * - Host port
+     - program and scratchpad RAMs, one gate each
+     - the macros, the wrapper's read hold and the core's hold register
+     - 68, 67
+     - the RAM's select, or the delayed select
+   * - Classical pipeline
+     - register file
+     - r1 to r31
+     - 992
+     - a write-back, or either reset
+   * - Classical pipeline
+     - loop counters
+     - the four counters
+     - 128
+     - a loop instruction in EX, or either reset
+   * - Classical pipeline
+     - ID to EX data
+     - operands, immediate, PCs and decoded fields
+     - 173
+     - ID holds an instruction and EX does not stall, or EX stalls while
+       MEM or WB can still forward
+   * - Classical pipeline
+     - MEM, WB and issue output data
+     - results, scratchpad address and data, the quantum word
+     - 154
+     - EX holds an instruction and does not stall, or MEM holds one
+   * - Lane counters (power manager and timeline)
+     - read data, one per instance
+     - the register bus read word
+     - 64
+     - a register bus request, or ``rst_n`` low
+
+The loop counter gate opens for any loop instruction in EX rather than for
+the counter write itself, because the write waits for the commit decision.
+Both stage data gates use the stall decision, which selects those registers'
+data already, and neither uses the branch redirect. A stall with MEM and WB
+drained reloads the same operands into EX, so the gate stays shut through a
+long result fetch.
+
+What stays on ``clk``
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers
+     - Why they stay
+   * - Timeline
+     - the timebase and SYNC registers, and the queue and arm-stage control
+       listed above
+     - the timebase advances every cycle, and the control moves with it
+   * - Tone synthesis
+     - the phase accumulators (32 bits per tone)
+     - they never stop, so the phase after any gating equals the never-gated
+       phase
+   * - Power manager
+     - lane enable state, the lane memory request window (48 bits) and the
+       register bus acknowledge
+     - they open the lane gates and must see every cycle
+   * - Host port
+     - CSR state, the AXI channel pointers, counts, ready and valid flags,
+       the burst engines (about 45 bits each), the read slots (about 40
+       bits), the write merge word and the read low word (32 bits each), the
+       delayed RAM selects
+     - control state that moves whenever a transfer can start, or data
+       groups under 64 bits, where a gate's own clock load and enable logic
+       take back much of what it saves
+   * - Calibration bank
+     - the copy sequencer, version, access state and read beat
+     - control state, 41 bits in all
+   * - Classical pipeline
+     - core state, PC, ID PC, valid bits, bundle count, halt PC and cause,
+       error pulses (about 75 bits)
+     - control state that moves whenever the core runs, and the PC's enable
+       carries the redirect, which is the pipeline's latest signal
+   * - Quantum issue, timeline merge stages, readout window outputs, results
+     - see those units' own gate lists
+     - gated by their owners
+
+Each gate is proved safe in ``make formal`` the same way as the lane and
+queue gates. With a cell that passes every edge, the proof shows that no
+register behind a gate would have changed on an edge its gate blocked, and
+that the gate is open for every write, select, push and reset. The bound
+checker ``rqc_gate_group_chk`` repeats both properties for each gate in every
+simulation that includes the unit's gate checkers, and also counts the gated
+edges against the enable.
