@@ -262,6 +262,7 @@ module rqc_top #(
   ) u_host_port (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_mode         (test_mode),
       .s_axi_awid        (s_axi_awid),
       .s_axi_awaddr      (s_axi_awaddr),
       .s_axi_awlen       (s_axi_awlen),
@@ -368,6 +369,7 @@ module rqc_top #(
   rqc_calib_bank u_calib_bank (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_mode        (test_mode),
       .rb_cal_req       (rb_cal_req),
       .rb_we            (rb_we),
       .rb_addr          (rb_addr),
@@ -399,6 +401,7 @@ module rqc_top #(
       .clk         (clk),
       .rst_n       (rst_n),
       .core_rst_n  (core_rst_n),
+      .test_mode   (test_mode),
       .run_pulse   (run_pulse),
       .stop_pulse  (stop_pulse),
       .start_pc    (start_pc),
