@@ -11,11 +11,14 @@ from .issue import (
     EV_WINDOW,
     LANE_ACQ0,
     LANE_FLUX0,
+    LANE_RO0,
+    NUM_LANES,
     Issue,
     RECORD_DEPTH,
     mask_bits,
+    tone_qubit,
 )
-from .timeline import MIN_LEAD, REBASE_LEAD, RELEASE_LEAD, Timeline
+from .timeline import ENTRY_LEAD, LANE_LEAD, MIN_LEAD, REBASE_LEAD, RELEASE_LEAD, Timeline
 
 NUM_TONES = 32
 NUM_QUBITS = 16
@@ -28,6 +31,14 @@ MASK16 = 0xFFFF
 ISSUE_MIN_LATENCY = 2
 # Events released this close to the late limit are listed as tight.
 TIGHT_MARGIN = 8
+# ERR_INFO takes an event at a cycle the specification does not fix, so each
+# event is placed in a span of cycles around the one where the model sees it:
+# timeline reports from their entry cycle to the lane's first sample, tone
+# cuts around the lane cycle, and flux cuts from the lane cycle to the first
+# sample, because the model finds a cut flux pulse when it starts.
+INFO_SPAN_TIMELINE = (0, ENTRY_LEAD)
+INFO_SPAN_TONE_CUT = (-2, LANE_LEAD)
+INFO_SPAN_FLUX_CUT = (-LANE_LEAD - 2, 2)
 
 
 @dataclass
@@ -156,6 +167,9 @@ class Expectation:
     shots: list = field(default_factory=list)
     rebase_faults: list = field(default_factory=list)
     register_history: list = field(default_factory=list)
+    err_info: set = field(default_factory=set)
+    late_info_known: bool = True
+    pulse_starts: list = field(default_factory=list)
 
     def dac_word(self, kind, index, cycle):
         stream = {"xy": self.dac_xy, "ro": self.dac_ro, "flux": self.dac_flux}[kind][index]
@@ -251,6 +265,10 @@ class TopModel:
         self.tight = []
         self.uncertain = []
         self.idle_cycles = 0
+        self.info_events = []
+        self.pulse_starts = [0] * NUM_LANES
+        self.late_info_known = True
+        self.marks = {"records": 0, "pulses": 0, "windows": 0, "shots": 0, "issue_reports": 0, "timeline_reports": 0}
 
         scratchpad = [0] * 1024
         for address, word in setup.scratchpad.items():
@@ -264,12 +282,26 @@ class TopModel:
 
     # Run
 
-    def run(self, cursor_start, end_cycle=None, tail=16, max_cycles=200_000):
-        """Run the program from RUN to the drained block and return the Expectation."""
+    def run(self, cursor_start, end_cycle=None, tail=16, max_cycles=200_000, credits=RECORD_DEPTH):
+        """Run the program from RUN to the drained block and return the Expectation.
+
+        A later call is a new RUN of the same block, after ``load`` and with
+        the block drained. Mask registers, general registers, loop counters,
+        issued counts, result registers and tone frames carry over, as they
+        do in the block across HALT and RUN. ``credits`` is the free record
+        count at RUN.
+        """
         run_cycle = (cursor_start - 4 * REBASE_LEAD) >> 2
         if run_cycle < self.cycle:
-            raise ValueError("RUN before the SYNC the model starts from")
-        self.issue = Issue(self.setup.opcode_table, cursor=cursor_start, credits=RECORD_DEPTH, shot_hook=self._shot)
+            raise ValueError("RUN before the cycle the model has reached")
+        if self.issue is None:
+            self.issue = Issue(self.setup.opcode_table, cursor=cursor_start, credits=credits, shot_hook=self._shot)
+        else:
+            self.issue.set_table(self.setup.opcode_table)
+            self.issue.start(cursor_start)
+            self.issue.credits = credits
+        for name, items in (("records", self.records), ("pulses", self.pulses), ("windows", self.windows), ("shots", self.issue.shots)):
+            self.marks[name] = len(items)
         self.anchor = (run_cycle, 0)
         self.step_to(run_cycle)
         result = self.core.run(self.setup.start_pc)
@@ -286,9 +318,9 @@ class TopModel:
         if result.halt_cause in (HALT_ILLEGAL, HALT_SPAD):
             self.errors.add("ILLEGAL" if result.halt_cause == HALT_ILLEGAL else "SPAD")
         self.errors.add("HALT")
-        for report in self.issue.reports:
+        for report in self.issue.reports[self.marks["issue_reports"] :]:
             self.errors.add(report.name)
-        for report in self.timeline.reports:
+        for report in self.timeline.reports[self.marks["timeline_reports"] :]:
             self.errors.add(report.name)
         if self.timeline.depth_overflows:
             self.uncertain.append(("queue full, issue stalls", self.timeline.depth_overflows[0]))
@@ -298,7 +330,7 @@ class TopModel:
             dac_ro=self.dac["ro"],
             dac_flux=self.dac["flux"],
             registers=list(self.registers),
-            records=list(self.records),
+            records=self.records[self.marks["records"] :],
             late_count=list(self.timeline.late_count),
             unresolved_count=list(self.timeline.unresolved_count),
             late_info=self.timeline.late_info,
@@ -309,15 +341,80 @@ class TopModel:
             scratchpad=list(self.core.spad),
             shot_count=min(len(feedline.markers) for feedline in self.feedlines),
             credits=self.issue.credits,
-            pulses=list(self.pulses),
-            windows=list(self.windows),
+            pulses=self.pulses[self.marks["pulses"] :],
+            windows=self.windows[self.marks["windows"] :],
             tight=list(self.tight),
             uncertain=list(self.uncertain),
             last_cycle=self.cycle - 1,
-            shots=list(self.issue.shots),
+            shots=self.issue.shots[self.marks["shots"] :],
             rebase_faults=list(self.rebase_faults),
             register_history=[set(values) for values in self.register_history],
+            err_info=self._err_info(),
+            late_info_known=self.timeline.late_info is not None or not self.marks.get("late_cleared"),
+            pulse_starts=list(self.pulse_starts),
         )
+
+    def load(self, setup):
+        """Program, opcode table, start PC and reserve of the next RUN, written while the block is drained.
+
+        The calibration stays active. Program words past the new program keep
+        their old contents, as in the program memory.
+        """
+        self.setup = setup
+        for address, word in enumerate(setup.program):
+            self.core.program[address] = word & 0xFFFFFFFF
+
+    def clear_errors(self):
+        """The host writes ones to every ERR and SAT bit, which also rearms LATE_INFO."""
+        self.errors = set()
+        self.sat_lines = 0
+        self.timeline.late_info = None
+        self.marks["late_cleared"] = True
+        self.marks["issue_reports"] = len(self.issue.reports) if self.issue else 0
+        self.marks["timeline_reports"] = len(self.timeline.reports)
+
+    def core_reset(self, cycle):
+        """A core reset of a drained block, taking effect in ``cycle``.
+
+        The pipeline, issue (masks, cursor and issued counts), result
+        registers, tone frames and flux holds clear. Counters, records,
+        statistics, the timebase and the phase accumulators are kept.
+        """
+        self.step_to(cycle)
+        self.core.reset()
+        if self.issue is not None:
+            self.issue.reset()
+        self.registers = [0] * NUM_QUBITS
+        self.completed = [0] * NUM_QUBITS
+        for qubit in range(NUM_QUBITS):
+            self.register_history[qubit].add(0)
+        for line in self.xy_lines + self.ro_lines:
+            line.core_reset()
+        for channel in self.flux:
+            channel.reset()
+
+    def take_state(self, other):
+        """Start from what ``other`` carries into its next RUN: registers, loop counters, masks, issued counts and results."""
+        self.core.regs = list(other.core.regs)
+        self.core.loops = list(other.core.loops)
+        self.issue = Issue(self.setup.opcode_table, credits=RECORD_DEPTH, shot_hook=self._shot)
+        if other.issue is not None:
+            self.issue.masks = list(other.issue.masks)
+            self.issue.issued = list(other.issue.issued)
+        self.registers = list(other.registers)
+        self.completed = list(other.completed)
+
+    def _err_info(self):
+        """ERR_INFO values that the last event can have left; {0} with no event since rst_n."""
+        low, high = INFO_SPAN_TIMELINE
+        events = list(self.info_events)
+        for report in self.timeline.reports:
+            if report.name in ("UNRESOLVED", "REPLACED", "WINDOW_GAP"):
+                events.append((report.cycle + low, report.cycle + high, report.qubit | report.lane << 8))
+        if not events:
+            return {0}
+        latest = max(first for first, _, _ in events)
+        return {value for _, last, value in events if last >= latest}
 
     def step_to(self, cycle):
         while self.cycle < cycle:
@@ -343,7 +440,14 @@ class TopModel:
             earliest = self.anchor[0] + max(entry.slot - self.anchor[1], 0) + ISSUE_MIN_LATENCY
             earliest = max(earliest, self.cycle)
             self.earliest = earliest
-            for step in self.issue.push(entry):
+            reported = len(self.issue.reports)
+            steps = self.issue.push(entry)
+            for report in self.issue.reports[reported:]:
+                if report.name == "DUP_QUBIT":
+                    # Dropped no later than the bundle's events are written
+                    first = earliest if self.last_write is None else max(earliest, self.last_write + 1)
+                    self.info_events.append((first, max(first, (self.issue.cursor >> 2) - MIN_LEAD), report.qubit))
+            for step in steps:
                 cycle = earliest if self.last_write is None else max(earliest, self.last_write + 1)
                 self.last_write = cycle
                 for event in step.events:
@@ -365,7 +469,7 @@ class TopModel:
         # The markers are written in this entry's first step, no earlier than its own slot
         now = self.earliest if self.last_write is None else max(self.earliest, self.last_write + 1)
         floor = 4 * (now + 1) + 4 * REBASE_LEAD
-        number = len(issue.shots)
+        number = len(issue.shots) - self.marks["shots"]
         boundary.floor = floor
         if number in self.rebase:
             reported = self.rebase[number]
@@ -391,11 +495,13 @@ class TopModel:
             pulses, phases = self._tone_inputs(inputs, 4 * line, 4, line)
             output = self.xy_lines[line].step(pulses, phases)
             self._line_output(cycle, "xy", line, output)
+            self._tone_starts(cycle, line, self.xy_lines[line], output)
             busy = busy or output.playing
         for line in range(RO_LINES):
             pulses, phases = self._tone_inputs(inputs, 16 + 8 * line, 8, 4 + line)
             output = self.ro_lines[line].step(pulses, phases)
             self._line_output(cycle, "ro", line, output)
+            self._tone_starts(cycle, LANE_RO0 + line, self.ro_lines[line], output)
             busy = busy or output.playing
         for channel in range(FLUX_CHANNELS):
             pulse = inputs.flux_pulse.get(channel)
@@ -410,6 +516,10 @@ class TopModel:
                 self.errors.add("SAT")
             if cut:
                 self.errors.add("CUT")
+                low, high = INFO_SPAN_FLUX_CUT
+                self.info_events.append((cycle + low, cycle + high, channel | (LANE_FLUX0 + channel) << 8))
+            if self.flux[channel].started:
+                self.pulse_starts[LANE_FLUX0 + channel] += 1
             busy = busy or self.flux[channel].playing is not None
 
         if self.observer is not None:
@@ -426,6 +536,8 @@ class TopModel:
                 self.window_queue[qubit].append((window, self.window_shots[qubit].popleft()))
                 if window.first:
                     self.windows.append((cycle, window))
+            if windows:
+                self.pulse_starts[LANE_ACQ0 + line] += 1
             marker = inputs.marker_counts.get(line, 0)
             adc = self.adc(cycle, line) if self.adc else [(0, 0)] * 4
             results = self.feedlines[line].step(adc, self.ro_lines[line].acc, self.ro_lines[line].freq, 4 * cycle, windows, marker)
@@ -454,6 +566,14 @@ class TopModel:
             self.errors.add("SAT")
         if output.cuts:
             self.errors.add("CUT")
+
+    def _tone_starts(self, cycle, lane, tone_line, output):
+        """Activity start count and ERR_INFO spans of the cuts of one tone line."""
+        if tone_line.started:
+            self.pulse_starts[lane] += 1
+        low, high = INFO_SPAN_TONE_CUT
+        for tone in output.cuts:
+            self.info_events.append((cycle + low, cycle + high, tone_qubit(lane, tone) | lane << 8))
 
     def _results(self, line, results):
         by_tone = {result.tone: result for result in results}
