@@ -14,6 +14,7 @@ from cocotbext.axi import AxiResp  # noqa: E402
 import host as hostlib  # noqa: E402
 import random_program as generator  # noqa: E402
 from bench import TopBench  # noqa: E402
+from bench import FLUX_CHANNELS, RO_LINES, XY_LINES  # noqa: E402
 from test_top import Faults, compare_dac, compare_registers  # noqa: E402
 from rqc_model import dsp  # noqa: E402
 from rqc_model.timeline import REBASE_LEAD  # noqa: E402
@@ -24,6 +25,11 @@ REBASE = 0x078
 
 PROGRAMS = int(os.environ.get("RANDOM_PROGRAMS", "20"))
 FIRST_SEED = int(os.environ.get("RANDOM_FIRST_SEED", "1"))
+# How often a program follows the one before without rst_n: RUN after HALT,
+# or a core reset and RUN
+FOLLOW_CHANCES = (("run", 0.25), ("core_reset", 0.15))
+# Cycles after the CORE_RESET write in which a flux bus may still hold the value from before it
+CORE_RESET_SETTLE = 4
 TAIL_CYCLES = 32
 # Events the model writes less than this many cycles before their late limit
 # could turn late with a slower issue, so a case with any is not used.
@@ -62,6 +68,10 @@ class RandomBlock:
         self.scratchpad = [random.Random(seed).randrange(1 << 32) for _ in range(1024)]
         self.started = False
         self.result_reads = []
+        self.model = None
+        self.last_case = None
+        self.compare_from = None
+        self.reset_window = None
 
     async def restart(self):
         """rst_n for a few cycles; memories keep their contents."""
@@ -99,11 +109,30 @@ class RandomBlock:
             await host.write(hostlib.WEIGHTS + 0x1000 * qubit, complex_bytes(values[: generator.WEIGHT_SAMPLES]))
         await host.write(hostlib.SCRATCHPAD, b"".join(word.to_bytes(4, "little") for word in self.scratchpad))
 
-    def case(self, seed, **options):
-        case, attempt = generator.settled_case(seed, self.memories, self.scratchpad, TIGHT_MARGIN, **options)
+    def follow_mode(self, seed):
+        """How the program of ``seed`` starts: None after rst_n, or one of FOLLOW_CHANCES."""
+        if self.model is None:
+            return None
+        draw = random.Random(f"{seed}-follow").random()
+        for mode, chance in FOLLOW_CHANCES:
+            if draw < chance:
+                return mode
+            draw -= chance
+        return None
+
+    def case(self, seed, follow=None, **options):
+        state = None
+        if follow:
+            masks = list(self.model.issue.masks)
+            held = [0] * len(masks) if follow == "core_reset" else masks
+            options["previous"] = (self.last_case, held, masks)
+            state = self.model if follow == "run" else None
+        case, attempt = generator.settled_case(seed, self.memories, self.scratchpad, TIGHT_MARGIN, state=state, **options)
+        case.follow = follow
         self.log.info(
             f"seed {seed}: candidate {attempt}, {len(case.setup.program)} words, "
-            f"{case.windows} windows at most, blocks {' '.join(case.blocks)}"
+            f"{case.windows} windows at most, {'after ' + follow if follow else 'after rst_n'}, "
+            f"blocks {' '.join(case.blocks)}"
         )
         return case
 
@@ -122,6 +151,24 @@ class RandomBlock:
         self.faults.check(f"seed {case.seed}: VERSION after the commit", await host.commit(), setup.version)
         self.bench.bridge = PatternBridge(case.adc)
         await self.bench.sync(case.epoch)
+        self.compare_from = self.bench.sync_cycle
+
+    async def follow(self, case):
+        """The next program after a drained one, without rst_n or SYNC, after a core reset if the case asks."""
+        host = self.host
+        setup = case.setup
+        self.reset_window = None
+        if case.follow == "core_reset":
+            before = self.bench.cycle
+            await host.set_csr(hostlib.CTRL, hostlib.CTRL_CORE_RESET)
+            await host.set_csr(hostlib.CTRL, 0)
+            self.reset_window = (before, self.bench.cycle + CORE_RESET_SETTLE)
+        await host.clear_errors()
+        await host.set_csr(hostlib.SAT, (1 << 22) - 1)
+        await host.load_program(setup.program)
+        await host.set_csr(hostlib.START_PC, setup.start_pc)
+        await host.set_csr(hostlib.RECORD_CFG, setup.record_reserve)
+        self.bench.bridge = PatternBridge(case.adc)
 
     async def run(self, case):
         """RUN and return CURSOR_START, checked against the cycles of the RUN write."""
@@ -147,6 +194,8 @@ class RandomBlock:
             "sat": await host.csr(hostlib.SAT),
             "version": await host.csr(hostlib.VERSION),
             "lanes": await host.lane_counts(),
+            "err_info": await host.csr(hostlib.ERR_INFO),
+            "activity": await host.read(hostlib.CSR + hostlib.ACTIVITY, 8 * 24),
             "results": await host.results(),
             "record_count": await host.read64(hostlib.RESULTS + hostlib.RECORD_COUNT),
             "shot_count": await host.read64(hostlib.RESULTS + hostlib.SHOT_COUNT),
@@ -164,7 +213,16 @@ class RandomBlock:
             words = bench.adc_words.get(bench.bench_cycle(timebase_cycle), [0, 0])
             return dsp.unpack_complex_word(words[line], 12)
 
-        model = TopModel(case.setup, adc=adc, sync_cycle=case.epoch >> 2, rebase=rebase, tight_margin=TIGHT_MARGIN)
+        if case.follow:
+            model = self.model
+            if self.reset_window is not None:
+                model.core_reset(bench.timebase_cycle(self.reset_window[0]))
+            model.clear_errors()
+            model.load(case.setup)
+        else:
+            model = TopModel(case.setup, adc=adc, sync_cycle=case.epoch >> 2, rebase=rebase, tight_margin=TIGHT_MARGIN)
+        self.model = model
+        self.last_case = case
         return model.run(cursor, end_cycle=bench.timebase_cycle(last))
 
     def compare(self, case, expected, readback, popped=(), extra_errors=()):
@@ -177,7 +235,8 @@ class RandomBlock:
             faults.add(f"events too close to their late limit for an exact check: {expected.tight[:4]}")
         if expected.rebase_faults:
             faults.add(f"REBASE values that no rebase of the specification gives: {expected.rebase_faults}")
-        compare_dac(self.bench, expected, self.bench.sync_cycle, readback["last"], faults)
+        self.compare_outputs(expected, readback["last"], faults)
+        self.compare_counters(expected, readback, faults)
 
         faults.check("VERSION", readback["version"], case.setup.version)
         words = compare_registers(expected, readback, faults, extra_errors)
@@ -197,6 +256,7 @@ class RandomBlock:
         self.log.info(
             f"{label}: {len(expected.pulses)} pulses, {len(expected.records)} records, "
             f"{expected.shot_count} shots, errors {sorted(expected.errors)}, "
+            f"ERR_INFO from {len(expected.err_info)} candidate(s), "
             f"{readback['last'] - self.bench.sync_cycle + 1} cycles compared, {len(faults.items)} mismatches"
         )
         for item in faults.items[:12]:
@@ -204,8 +264,49 @@ class RandomBlock:
         self.faults.items += [f"{label}: {item}" for item in faults.items]
         self.scratchpad = words
 
+    def compare_outputs(self, expected, last, faults):
+        """Every DAC word since the last compared cycle; across a core reset a flux bus may still show its old value."""
+        bench = self.bench
+        if self.reset_window is None:
+            compare_dac(bench, expected, self.compare_from, last, faults)
+        else:
+            first, settled = self.reset_window
+            compare_dac(bench, expected, self.compare_from, first - 1, faults)
+            before = bench.timebase_cycle(first - 1)
+            for cycle in range(first, settled + 1):
+                now = bench.timebase_cycle(cycle)
+                for line in range(XY_LINES):
+                    faults.check(f"XY line {line} in core reset, bench cycle {cycle}", bench.xy_word(cycle, line), expected.dac_word("xy", line, now))
+                for line in range(RO_LINES):
+                    faults.check(f"readout line {line} in core reset, bench cycle {cycle}", bench.ro_word(cycle, line), expected.dac_word("ro", line, now))
+                for channel in range(FLUX_CHANNELS):
+                    allowed = {expected.dac_word("flux", channel, now), expected.dac_word("flux", channel, before)}
+                    seen = bench.flux_word(cycle, channel)
+                    if seen not in allowed:
+                        faults.add(f"flux channel {channel} in core reset, bench cycle {cycle}: 0x{seen:016x}, expected one of {sorted(allowed)}")
+            compare_dac(bench, expected, settled + 1, last, faults)
+        self.compare_from = last + 1
+
+    def compare_counters(self, expected, readback, faults):
+        """ERR_INFO, LATE_INFO with no late event, and the ACTIVITY words."""
+        info = readback["err_info"]
+        if info not in expected.err_info:
+            faults.add(f"ERR_INFO 0x{info:x}, expected {'one of ' if len(expected.err_info) > 1 else ''}"
+                       f"{', '.join(f'0x{value:x}' for value in sorted(expected.err_info))}")
+        if expected.late_info is None and expected.late_info_known:
+            faults.check("LATE_INFO with no late event since rst_n", readback["late_info"], 0)
+        words = [int.from_bytes(readback["activity"][8 * lane : 8 * lane + 8], "little") for lane in range(24)]
+        faults.check("ACTIVITY start counts", [word >> 32 for word in words], expected.pulse_starts)
+        short = [lane for lane, word in enumerate(words) if word & 0xFFFFFFFF < word >> 32]
+        if short:
+            faults.add(f"ACTIVITY of lanes {short} counts fewer enabled cycles than cycles with a start")
+
     async def program(self, case, traffic=None, rebase=False):
-        await self.bring_up(case)
+        if case.follow:
+            await self.follow(case)
+        else:
+            await self.bring_up(case)
+            self.reset_window = None
         poller = None
         if rebase:
             poller = RebasePoller(self)

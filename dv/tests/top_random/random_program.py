@@ -56,6 +56,8 @@ class Case:
     windows: int
     blocks: list = field(default_factory=list)
     rebase: bool = False
+    # How the case follows the one before without rst_n: None, "run" or "core_reset"
+    follow: str = None
 
 
 class PatternAdc:
@@ -216,6 +218,8 @@ class ProgramBuilder:
         self.windows = 0
         self.labels = 0
         self.masks = [None] * 8
+        # Mask registers written before this program, still held or cleared since
+        self.carried = [0] * 8
         self.repeat = 1
         self.blocks = []
         self.since_window = WINDOW_SPACING
@@ -271,7 +275,7 @@ class ProgramBuilder:
         target = "own" if rng.random() < 0.5 else f"q{rng.randrange(16)}"
         return f" {word} {target}"
 
-    def bundle(self, ops, gap=None, conditional=True):
+    def bundle(self, ops, gap=None, conditional=True, operands=None):
         """A bundle of (opcode, mask) pairs after a wait that keeps the lead in range."""
         rng = self.rng
         steps = 0
@@ -295,9 +299,10 @@ class ProgramBuilder:
             wait = max(wait, WINDOW_SPACING - self.since_window)
         self.since_window = 0 if windows else self.since_window + wait
         self.emit(f"QBUNDLE {len(ops)}, wait {wait}", 0)
-        for opcode, mask in ops:
+        for index, (opcode, mask) in enumerate(ops):
             cond = self.condition() if conditional else ""
-            self.emit(f"  0x{opcode:02x} {self.operand(mask)}{cond}", 0)
+            operand = operands[index] if operands else self.operand(mask)
+            self.emit(f"  0x{opcode:02x} {operand}{cond}", 0)
         self.lead += wait / 4 - cost
         return wait
 
@@ -458,6 +463,15 @@ class ProgramBuilder:
         self.lead += wait / 4 - 4
         self.since_window += wait
 
+    def block_carried(self):
+        """An operation through a mask register that the previous run left, or that a core reset cleared."""
+        rng = self.rng
+        written = [index for index, value in enumerate(self.carried) if value]
+        index = rng.choice(written) if written else rng.randrange(8)
+        self.carried[index] = 0
+        opcode = rng.choice(XY_OPS + FLUX_OPS + (PHASE_OP,))
+        self.bundle([(opcode, self.masks[index] or 0)], operands=[f"m{index}"])
+
     def block_shot(self):
         self.reach(SHOT_LEAD + self.rng.randint(0, 8))
         self.emit("QSHOT")
@@ -510,6 +524,9 @@ BLOCKS = (
 
 
 def random_program(rng, builder, blocks, weights=BLOCKS, hold=0):
+    if any(builder.carried):
+        builder.blocks.append("carried")
+        builder.block_carried()
     for register in DATA_REGISTERS[:8]:
         builder.emit(f"LUI r{register}, 0x{rng.randrange(1 << 16):x}")
         builder.emit(f"ORI r{register}, r{register}, 0x{rng.randrange(1 << 16):x}")
@@ -524,20 +541,32 @@ def random_program(rng, builder, blocks, weights=BLOCKS, hold=0):
     builder.finish()
 
 
-def generate(seed, memories, scratchpad, blocks=None, weights=BLOCKS, rebase=False, hold=0):
+def generate(seed, memories, scratchpad, blocks=None, weights=BLOCKS, rebase=False, hold=0, previous=None):
     """One random case over ``memories``, starting from ``scratchpad`` (1,024 words).
 
     With ``hold`` the program ends by fetching a measurement that lies at
     least ``hold`` cycles after RUN, so the core is still running until then.
+    With ``previous`` (a case, the mask registers the block holds at RUN and
+    those it held before any core reset) the case runs after that case without
+    rst_n, with its opcode table and calibration, and starts with an operation
+    through a mask register the earlier program wrote.
     """
     rng = random.Random(seed)
-    builder = ProgramBuilder(rng, _opcode_table(rng), rebase=rebase)
+    if previous is None:
+        builder = ProgramBuilder(rng, _opcode_table(rng), rebase=rebase)
+        calibration = _calibration(rng)
+    else:
+        before, held, carried = previous
+        builder = ProgramBuilder(rng, before.setup.opcode_table, rebase=rebase)
+        builder.masks = list(held)
+        builder.carried = list(carried)
+        calibration = before.setup.calibration
     random_program(rng, builder, blocks or rng.randint(14, 22), weights, hold)
     source = "\n".join(builder.lines) + "\n"
     setup = Setup(
         program=asm.assemble(source),
         opcode_table=builder.table,
-        calibration=_calibration(rng),
+        calibration=calibration,
         tone_envelopes=memories.tone_envelopes,
         flux_envelopes=memories.flux_envelopes,
         weights=memories.weights,
@@ -547,14 +576,17 @@ def generate(seed, memories, scratchpad, blocks=None, weights=BLOCKS, rebase=Fal
     return Case(seed, setup, source, PatternAdc(seed), epoch, builder.windows, builder.blocks, rebase)
 
 
-def settled(case, tight_margin, offsets=(64, 101, 157)):
+def settled(case, tight_margin, offsets=(64, 101, 157), state=None):
     """True when the model places every event of the case exactly, from a few RUN cycles.
 
     The real RUN cycle is not known in advance and moves the results, so the
     case is tried from several. Rebase uncertainty is left to the caller.
+    ``state`` is a model whose registers, masks and counts the run starts from.
     """
     for offset in offsets:
         model = TopModel(case.setup, adc=case.adc.samples, sync_cycle=case.epoch >> 2, tight_margin=tight_margin)
+        if state is not None:
+            model.take_state(state)
         try:
             expected = model.run(case.epoch + 4 * offset, max_cycles=100_000)
         except RuntimeError:
@@ -566,11 +598,11 @@ def settled(case, tight_margin, offsets=(64, 101, 157)):
     return True
 
 
-def settled_case(seed, memories, scratchpad, tight_margin, attempts=50, **options):
+def settled_case(seed, memories, scratchpad, tight_margin, attempts=50, state=None, **options):
     """The first of a seed's candidate programs that the model places exactly."""
     for attempt in range(attempts):
         case = generate(seed * 1000 + attempt, memories, scratchpad, **options)
-        if settled(case, tight_margin):
+        if settled(case, tight_margin, state=state):
             case.seed = seed
             return case, attempt
     raise RuntimeError(f"no settled program for seed {seed} in {attempts} attempts")

@@ -16,7 +16,7 @@ async def random_programs(dut):
     faults = Faults(dut._log)
     block = RandomBlock(dut, FIRST_SEED, faults)
     for seed in program_seeds(PROGRAMS, FIRST_SEED):
-        await block.program(block.case(seed))
+        await block.program(block.case(seed, follow=block.follow_mode(seed)))
     faults.finish()
 
 
