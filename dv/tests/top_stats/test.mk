@@ -4,13 +4,15 @@ top_stats_FILES := rtl/rqc_top.f $(sort $(wildcard dv/checkers/*.sv))
 top_stats_MODULE := test_top_stats
 top_stats_TIMEOUT := 1800
 
-# Random commits; CI runs a fixed-seed subset, make test-commit-full all 2,000
+# Random commits; CI runs a fixed-seed subset, make test-commit-full all
+# 2,000 in shards (see run_shards), each with its first commit as its seed
 TESTS += top_commit
 top_commit_TOP := rqc_top
 top_commit_FILES := rtl/rqc_top.f $(sort $(wildcard dv/checkers/*.sv))
 top_commit_MODULE := test_top_commit
 top_commit_TIMEOUT := $(if $(COMMIT_COUNT),86400,1800)
 
+COMMITS_FULL ?= 2000
 .PHONY: test-commit-full
-test-commit-full:
-	COMMIT_COUNT=2000 $(MAKE) --no-print-directory test-top_commit COMMIT_COUNT=2000
+test-commit-full: $(VENV)/.installed
+	@$(call run_shards,commit,top_commit,random_commits,$(COMMITS_FULL),COMMIT_COUNT=$$count,SEED=$$first)
