@@ -739,12 +739,36 @@ candidate that it cannot place exactly (an event within 24 cycles of its late
 limit, a queue that could fill, a shot boundary that could move the cursor)
 is replaced by the next one of its seed. Both feedlines see a seeded
 pseudo-random ADC pattern, so results and branches differ from program to
-program. Every DAC word from SYNC to the drained block is compared, with the
-result registers, records, every scratchpad word, ERR, SAT, HALT_INFO,
-LATE_INFO, the lane counters, SHOT_COUNT and the credits. ERR_INFO and the
-activity counters are not compared. ``make test-random-long SEEDS=200`` runs
-the first test over more seeds outside CI. Its last run took 43 minutes on
-one core. Of the 200 programs, 197 matched the model in every compared value,
-and the other three (seeds 22, 54 and 70) differed only in the record time of a
-late window, which the model has since taken from the specification's rule
-(``top_random_host: late_window_record``). That run has not been repeated.
+program.
+
+Most programs start after ``rst_n`` and a SYNC. About one in four follows the
+program before it with only a new program load and RUN, and about one in
+seven with a core reset first, as drawn from the seed. Such a program starts
+with an operation through a mask register that the earlier program wrote, so
+the held value plays after RUN and nothing plays after the core reset. The
+model runs the whole chain as one block, with the registers, masks, loop
+counters, issued counts, result registers, tone frames and flux holds carried
+or cleared as the specification says, and the counters carried through both.
+The host clears ERR and SAT before each follow-on RUN.
+
+Every DAC word from SYNC to the drained block is compared, through the gaps
+between programs, with the result registers, records, every scratchpad word,
+ERR, SAT, HALT_INFO, LATE_INFO (zero while no late event has been seen since
+``rst_n``), ERR_INFO, the lane late and unresolved counts, the start counts
+of ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
+show its old or its new held value for up to four cycles after the write.
+The specification does not fix the cycle in which each kind of event reaches
+ERR_INFO, so the model gives every event a span of cycles (from the entry
+cycle to the lane for timeline reports, around the lane cycle for cuts, and
+from issue's lower bound to the late limit for DUP_QUBIT) and accepts any
+event that can be the last. The enabled-cycle count of ACTIVITY depends on
+gating and is only checked to be no smaller than the start count.
+
+``make test-random-long SEEDS=200`` runs the first test over more seeds
+outside CI, split into ``SHARDS`` runs (the number of cores by default) of
+consecutive seeds, each in ``build/long/random/shard-N``. Its last run, on
+the RTL before this release's last merges and before the comparisons above
+were added, took 43 minutes on one core, and 197 of 200 programs matched
+the model. The other three (seeds 22, 54 and 70) differed only in the record
+time of a late window, which the model has since taken from the
+specification's rule (``top_random_host: late_window_record``).
