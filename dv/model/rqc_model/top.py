@@ -269,6 +269,10 @@ class TopModel:
         self.pulse_starts = [0] * NUM_LANES
         self.late_info_known = True
         self.marks = {"records": 0, "pulses": 0, "windows": 0, "shots": 0, "issue_reports": 0, "timeline_reports": 0}
+        self.version = setup.version
+        self.table = setup.opcode_table
+        self.commits = {}
+        self.boundary_tables = {}
 
         scratchpad = [0] * 1024
         for address, word in setup.scratchpad.items():
@@ -282,29 +286,37 @@ class TopModel:
 
     # Run
 
-    def run(self, cursor_start, end_cycle=None, tail=16, max_cycles=200_000, credits=RECORD_DEPTH):
+    def run(self, cursor_start, end_cycle=None, tail=16, max_cycles=200_000, credits=RECORD_DEPTH, rebase=None,
+            stop_after=None):
         """Run the program from RUN to the drained block and return the Expectation.
 
         A later call is a new RUN of the same block, after ``load`` and with
         the block drained. Mask registers, general registers, loop counters,
         issued counts, result registers and tone frames carry over, as they
         do in the block across HALT and RUN. ``credits`` is the free record
-        count at RUN.
+        count at RUN, and ``rebase`` replaces the reported cursors for this
+        run. With ``stop_after`` a STOP leaves only that many of the run's
+        quantum entries to issue.
         """
         run_cycle = (cursor_start - 4 * REBASE_LEAD) >> 2
         if run_cycle < self.cycle:
             raise ValueError("RUN before the cycle the model has reached")
+        if rebase is not None:
+            self.rebase = dict(rebase)
+        self.step_to(run_cycle)
         if self.issue is None:
-            self.issue = Issue(self.setup.opcode_table, cursor=cursor_start, credits=credits, shot_hook=self._shot)
+            self.issue = Issue(self.table, cursor=cursor_start, credits=credits, shot_hook=self._shot)
         else:
-            self.issue.set_table(self.setup.opcode_table)
+            self.issue.set_table(self.table)
             self.issue.start(cursor_start)
             self.issue.credits = credits
         for name, items in (("records", self.records), ("pulses", self.pulses), ("windows", self.windows), ("shots", self.issue.shots)):
             self.marks[name] = len(items)
         self.anchor = (run_cycle, 0)
-        self.step_to(run_cycle)
+        first = len(self.core.fifo)
         result = self.core.run(self.setup.start_pc)
+        if stop_after is not None:
+            del self.core.fifo[first + stop_after :]
         self._push_entries(len(self.core.fifo))
 
         limit = self.cycle + max_cycles
@@ -361,8 +373,37 @@ class TopModel:
         their old contents, as in the program memory.
         """
         self.setup = setup
+        self.table = setup.opcode_table
         for address, word in enumerate(setup.program):
             self.core.program[address] = word & 0xFFFFFFFF
+
+    def commit(self, cycle, calibration, table, version, boundary=None):
+        """A commit whose registers are active from ``cycle`` on.
+
+        With ``boundary`` (a count of shot boundaries since the model
+        started, 1 for the first) issue takes the new table at that boundary;
+        otherwise the next RUN takes it.
+        """
+        self.commits[cycle] = (calibration, table, version)
+        if boundary is not None:
+            self.boundary_tables[boundary] = table
+
+    def _apply_commit(self, calibration, table, version):
+        for line, tone_line in enumerate(self.xy_lines):
+            tone_line.freq = list(calibration.tone_freq[4 * line : 4 * line + 4])
+            tone_line.amp = list(calibration.tone_amp[4 * line : 4 * line + 4])
+        for line, tone_line in enumerate(self.ro_lines):
+            tone_line.freq = list(calibration.tone_freq[16 + 8 * line : 24 + 8 * line])
+            tone_line.amp = list(calibration.tone_amp[16 + 8 * line : 24 + 8 * line])
+        for channel, flux in enumerate(self.flux):
+            flux.scale = calibration.flux_scale[channel]
+            flux.offset = calibration.flux_offset[channel]
+        for line, feedline in enumerate(self.feedlines):
+            feedline.rot_cos = list(calibration.disc_cos[8 * line : 8 * line + 8])
+            feedline.rot_sin = list(calibration.disc_sin[8 * line : 8 * line + 8])
+            feedline.threshold = list(calibration.disc_thr[8 * line : 8 * line + 8])
+        self.table = table
+        self.version = version
 
     def clear_errors(self):
         """The host writes ones to every ERR and SAT bit, which also rearms LATE_INFO."""
@@ -470,6 +511,8 @@ class TopModel:
         now = self.earliest if self.last_write is None else max(self.earliest, self.last_write + 1)
         floor = 4 * (now + 1) + 4 * REBASE_LEAD
         number = len(issue.shots) - self.marks["shots"]
+        if len(issue.shots) in self.boundary_tables:
+            issue.set_table(self.boundary_tables.pop(len(issue.shots)))
         boundary.floor = floor
         if number in self.rebase:
             reported = self.rebase[number]
@@ -488,6 +531,8 @@ class TopModel:
 
     def step(self):
         cycle = self.cycle
+        if cycle in self.commits:
+            self._apply_commit(*self.commits.pop(cycle))
         inputs = self.timeline.step(cycle, self.registers)
         busy = not inputs.empty()
 
@@ -593,7 +638,7 @@ class TopModel:
             bits = sum(by_tone[tone].bit << tone for tone in tones if tone in by_tone)
             late = int(any(by_tone[tone].late for tone in tones if tone in by_tone))
             gap = int(any(by_tone[tone].gap for tone in tones if tone in by_tone))
-            self.records.append(Record(result.event_time, self.setup.version, result.mask, bits, late, gap, line, result.shot))
+            self.records.append(Record(result.event_time, self.version, result.mask, bits, late, gap, line, result.shot))
 
 
 def _envelope(envelopes, tone):
