@@ -1,10 +1,8 @@
-"""Random calibration versions and the per-pulse and per-window version checks of the commit test."""
+"""Random calibration versions for the commit test."""
 
-import cmath
 import math
 from dataclasses import dataclass, field
 
-from rqc_model import dsp
 from rqc_model.asm import OpEntry
 
 PULSE_OP = 0x50
@@ -16,11 +14,6 @@ MEASURE_WAIT = 40
 READOUT_FREQ = {0: 0.071, 8: 0.137}
 ENVELOPE_STARTS = (0, 32)
 ENVELOPE_LENGTH = 24
-
-# Identification tolerances: the DAC rounds each quadrature once, and the
-# sine table is exact to a few LSB of its 17-bit scale.
-MAGNITUDE_TOLERANCE = 2.5
-PHASE_TOLERANCE = 0.08
 
 
 @dataclass
@@ -81,78 +74,3 @@ def random_version(rng, number, previous=None):
             rng.randint(-(1 << 12), 1 << 12),
         )
     return version
-
-
-def expected_magnitudes(version, tone, envelope):
-    """|DAC sample| of each pulse sample of ``tone`` under ``version``, and the envelope angle."""
-    entry = version.pulse
-    gain = dsp.tone_gain(version.tone_amp[tone], entry.xy_amp)
-    magnitudes = []
-    angles = []
-    for n in range(entry.xy_len + entry.xy_flat):
-        m = dsp.envelope_offset(n, entry.xy_len, entry.xy_flat)
-        v_i, v_q = envelope[(entry.xy_start + m) % dsp.ENV_SAMPLES]
-        u = complex(dsp.scale_envelope(v_i, gain), dsp.scale_envelope(v_q, gain))
-        magnitudes.append(abs(u) * dsp.TRIG_K / 2**21)
-        angles.append(cmath.phase(u) if u else 0.0)
-    return magnitudes, angles
-
-
-def matches(version, tone, envelope, samples):
-    """The pulse samples (complex DAC values) fit ``version``: length, magnitude and frequency."""
-    magnitudes, angles = expected_magnitudes(version, tone, envelope)
-    if len(samples) != len(magnitudes):
-        return False
-    if any(abs(abs(seen) - want) > MAGNITUDE_TOLERANCE for seen, want in zip(samples, magnitudes)):
-        return False
-    step = 2 * math.pi * version.tone_freq[tone] / 2**32
-    reference = None
-    for n, (seen, angle) in enumerate(zip(samples, angles)):
-        if abs(seen) < 200:
-            continue
-        residual = cmath.phase(seen) - angle - step * n
-        if reference is None:
-            reference = residual
-        offset = (residual - reference + math.pi) % (2 * math.pi) - math.pi
-        if abs(offset) > PHASE_TOLERANCE:
-            return False
-    return reference is not None
-
-
-def window_bits(adc_words, bench_cycle, sync_cycle, time, qubit, weights, versions):
-    """Result bit of one window under each version's discriminator, from the ADC words the bench drove.
-
-    The readout tones keep their frequency in every version, so their
-    accumulators are known from the SYNC on.
-    """
-    line, tone = divmod(qubit, 8)
-    freq = frequency_word(READOUT_FREQ[qubit])
-    acc_i = 0
-    acc_q = 0
-    first_cycle = time >> 2
-    last_cycle = (time + WINDOW_LENGTH - 1) >> 2
-    for cycle in range(first_cycle, last_cycle + 1):
-        word = adc_words.get(bench_cycle(cycle))
-        if word is None:
-            return None
-        samples = dsp.unpack_complex_word(word[line], 12)
-        acc = (4 * freq * (cycle - sync_cycle)) & 0xFFFFFFFF
-        sum_i = 0
-        sum_q = 0
-        for k in range(4):
-            n = 4 * cycle + k - time
-            if not 0 <= n < WINDOW_LENGTH:
-                continue
-            weight_i, weight_q = weights[min(n, dsp.WEIGHT_SAMPLES - 1)]
-            sin, cos = dsp.sincos(acc + k * freq)
-            k_i, k_q = dsp.kernel(weight_i, weight_q, sin, cos)
-            x_i, x_q = samples[k]
-            sum_i += x_i * k_i - x_q * k_q
-            sum_q += x_i * k_q + x_q * k_i
-        acc_i = dsp.signed(acc_i + (sum_i >> 9), dsp.ACC_W)
-        acc_q = dsp.signed(acc_q + (sum_q >> 9), dsp.ACC_W)
-    bits = {}
-    for number, version in versions.items():
-        cos, sin, threshold = version.disc[qubit]
-        bits[number] = dsp.discriminate(acc_i, acc_q, cos, sin, threshold)[1]
-    return bits

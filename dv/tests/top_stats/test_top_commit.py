@@ -1,9 +1,10 @@
-"""Random calibration commits at random moments: no pulse or window mixes versions."""
+"""Random calibration commits at random moments, checked word for word against the model."""
 
 import bisect
 import os
 import random
 import sys
+from dataclasses import dataclass, field
 from pathlib import Path
 
 TESTS = Path(__file__).resolve().parents[1]
@@ -24,19 +25,25 @@ from commit_check import (  # noqa: E402
     READOUT_FREQ,
     READOUT_QUBITS,
     WINDOW_DELAY,
+    WINDOW_LENGTH,
     frequency_word,
-    matches,
     random_version,
-    window_bits,
 )
+from test_top import adc_source, compare_dac  # noqa: E402
 from test_top_review import EPOCH, Block, complex_bytes, drive_envelope  # noqa: E402
 from rqc_model import asm, dsp  # noqa: E402
-from rqc_model.top import Calibration, Record  # noqa: E402
+from rqc_model.asm import OpEntry  # noqa: E402
+from rqc_model.timeline import REBASE_LEAD  # noqa: E402
+from rqc_model.top import Calibration, Record, Setup, TopModel  # noqa: E402
 
+REBASE = 0x078
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 COMMITS = int(os.environ.get("COMMIT_COUNT", "8"))
 SHOTS_PER_RUN = 128
 MAX_DELAY = 400
+# A STOP comes at least this long after the last commit, so the shot after a
+# commit at a boundary always reaches its measurement
+MIN_STOP_DELAY = 64
 # The first commits take every mode once, later ones draw them
 MODES = ("running", "copy", "stopped", "halted")
 MODE_WEIGHTS = (6, 2, 1, 1)
@@ -44,6 +51,32 @@ SHOT_GAP = 160
 WATCHDOG_US_PER_COMMIT = 12
 POP_INTERVAL = 120
 OPCODES = {"P": PULSE_OP, "M": MEASURE_OP}
+READOUT_SAMPLES = 32
+
+# A running commit is requested only while at least this many boundaries of
+# the run are still to come, so it takes effect at one of them
+BOUNDARY_MARGIN = 4
+# Each shot hands issue six entries: two bundle headers with their operation
+# words, the QWAITR and the QSHOT
+ENTRIES_PER_SHOT = 6
+PULSE_ENTRIES = 2
+MEASURE_ENTRIES = 4
+# From the cursor a shot boundary leaves to the window of the next shot
+WINDOW_OFFSET = 32 + MEASURE_WAIT + WINDOW_DELAY
+# The interface specification says a commit copies the registers at once and
+# the opcode table one entry a cycle, but not in which cycle. These are the
+# calibration bank's and quantum issue's timings from the microarchitecture
+# notes: a copy whose start condition holds in cycle S makes the new
+# registers active from S + 2, and issue leaves the boundary in S + 259.
+# Neither says how many cycles after its CTRL write a commit of a drained
+# block starts, so such a commit keeps the tone frequencies, which are the
+# only values whose cycle shows later (in the phase accumulators).
+COPY_ACTIVE = 2
+COPY_LEAVE = 259
+# Records never run out of credit here: RECORD_CFG holds back a shot until
+# both of its windows have one
+RECORD_RESERVE = 2
+UNLIMITED_CREDITS = 1 << 30
 
 
 def commit_program(rng):
@@ -77,18 +110,38 @@ def base_calibration(version):
     return calibration
 
 
+def opcode_table(version):
+    table = [OpEntry() for _ in range(256)]
+    table[PULSE_OP] = version.pulse
+    table[MEASURE_OP] = version.measure
+    return table
+
+
+@dataclass
+class Run:
+    """One RUN: its CURSOR_START, whether STOP ended it, and REBASE once it drained."""
+
+    cursor: int
+    stopped: bool = False
+    boundaries: int = 0
+    last_cursor: int = 0
+    polled: dict = field(default_factory=dict)
+
+
 class CommitBench(Block):
-    """The block with the version table, the host's VERSION reads and the popped records."""
+    """The block with the version table, the runs, the host's VERSION reads and the popped records."""
 
     def __init__(self, dut):
         super().__init__(dut)
         self.envelope = drive_envelope()
-        self.weights = [(8000, 0)] * 64
+        self.weights = [(8000, 0)] * WINDOW_LENGTH
         self.versions = {}
         self.version_reads = []
         self.records = []
         self.popping = True
         self.copies = 0
+        self.runs = []
+        self.between = []
 
     async def write_version(self, version):
         words = version.register_words()
@@ -109,6 +162,7 @@ class CommitBench(Block):
         for qubit in READOUT_QUBITS:
             await self.host.write(hostlib.TONE_ENV + 0x2000 * (16 + qubit), complex_bytes(readout))
             await self.host.write(hostlib.WEIGHTS + 0x1000 * qubit, complex_bytes(self.weights))
+        await self.host.set_csr(hostlib.RECORD_CFG, RECORD_RESERVE)
         await self.host.set_csr(hostlib.CTRL, hostlib.CTRL_COMMIT)
         await self.commit_and_wait(1)
         self.versions[1] = first
@@ -147,22 +201,55 @@ class CommitBench(Block):
     async def state(self):
         return await self.host.csr(hostlib.STATUS) & 3
 
+    async def rebase(self):
+        value = await self.host.csr(REBASE)
+        return value >> 48, value & ((1 << 48) - 1)
+
     async def start_run(self):
+        """RUN once both windows of the first shot can have a credit; keep CURSOR_START."""
+        for _ in range(1000):
+            free = await self.host.read64(hostlib.RESULTS + hostlib.RECORD_COUNT) >> 8 & 0x3F
+            if free >= RECORD_RESERVE:
+                break
+            await ClockCycles(self.dut.clk, POP_INTERVAL)
         await self.host.set_csr(hostlib.CTRL, hostlib.CTRL_RUN)
+        self.runs.append(Run(await self.host.csr(hostlib.CURSOR_START)))
+
+    async def end_run(self, stopped):
+        """The drained block's REBASE: boundaries of the run and the cursor of the last."""
+        run = self.runs[-1]
+        run.stopped = stopped
+        run.boundaries, run.last_cursor = await self.rebase()
+
+    async def boundaries_left(self):
+        count, _ = await self.rebase()
+        return SHOTS_PER_RUN - count
 
     async def one_commit(self, rng, number, mode):
         """New shadow values, a random wait and a commit in ``mode``; returns the mode taken and the copies."""
         version = random_version(rng, number, self.versions[number - 1])
         await self.write_version(version)
+        delay = rng.randint(0, MAX_DELAY)
         if mode == "halted":
             await self.host.wait_status(lambda status: status & 3 == hostlib.HALTED, "the program to halt", 20_000)
         else:
-            await ClockCycles(self.dut.clk, rng.randint(0, MAX_DELAY))
+            await ClockCycles(self.dut.clk, max(delay, MIN_STOP_DELAY) if mode == "stopped" else delay)
         if await self.state() != hostlib.RUNNING:
+            mode = "halted"
+        elif mode != "stopped" and await self.boundaries_left() < BOUNDARY_MARGIN:
+            await self.host.wait_status(lambda status: status & 3 == hostlib.HALTED, "the program to halt", 20_000)
             mode = "halted"
         if mode == "stopped":
             await self.host.set_csr(hostlib.CTRL, hostlib.CTRL_STOP)
+        between = mode in ("stopped", "halted")
+        if between:
+            await self.host.wait_drained()
+            await self.end_run(mode == "stopped")
+            version.tone_freq = list(self.versions[number - 1].tone_freq)
+            await self.write_version(version)
         await self.host.set_csr(hostlib.CTRL, hostlib.CTRL_COMMIT)
+        if between:
+            self.between.append((self.bench.cycle, number))
         steps = 1
         self.versions[number] = version
         if mode == "copy":
@@ -179,31 +266,9 @@ class CommitBench(Block):
                     break
                 await ClockCycles(self.dut.clk, 2)
         await self.commit_and_wait(steps)
-        if await self.state() != hostlib.RUNNING:
-            await self.host.wait_drained()
+        if between:
             await self.start_run()
         return mode, steps
-
-
-def pulses_on_lines(bench, first, last):
-    """(line, first sample time, complex samples) of every run of non-zero XY samples."""
-    found = []
-    for line in range(XY_LINES):
-        current = None
-        for cycle in range(first, last + 1):
-            samples = dsp.unpack_complex_word(bench.xy_word(cycle, line))
-            time = 4 * bench.timebase_cycle(cycle)
-            for k, (i, q) in enumerate(samples):
-                if i or q:
-                    if current is None:
-                        current = (line, time + k, [])
-                    current[2].append(complex(i, q))
-                elif current is not None:
-                    found.append(current)
-                    current = None
-        if current is not None:
-            found.append(current)
-    return found
 
 
 def active_versions(reads, bench, time):
@@ -217,11 +282,12 @@ def active_versions(reads, bench, time):
 
 @cocotb.test(timeout_time=WATCHDOG_US_PER_COMMIT * COMMITS + 200, timeout_unit="us")
 async def random_commits(dut):
-    """Random shadow values committed at random moments; every pulse and window checked for one version."""
+    """Random shadow values committed at random moments; every DAC word and record checked against the model."""
     rng = random.Random(f"{SEED}-commits")
     block = CommitBench(dut)
     first = random_version(rng, 1)
-    await block.bring_up(commit_program(rng), first)
+    program = commit_program(rng)
+    await block.bring_up(program, first)
     await block.start_run()
     popper = cocotb.start_soon(block.pop_records())
 
@@ -237,68 +303,147 @@ async def random_commits(dut):
         number += steps
     await block.host.set_csr(hostlib.CTRL, hostlib.CTRL_STOP)
     await block.host.wait_drained()
+    await block.end_run(True)
     await ClockCycles(dut.clk, 2 * POP_INTERVAL)
     block.popping = False
     await popper
     last = block.bench.cycle
-    dut._log.info(f"{block.copies} copies, modes {modes}, {len(block.records)} records")
+    dut._log.info(f"{block.copies} copies, modes {modes}, {len(block.runs)} runs, {len(block.records)} records")
 
-    check_versions(block, block.bench.sync_cycle, last)
+    check_commits(block, program, last)
     block.faults.finish()
 
 
-def check_versions(block, first, last):
+class CommitPlan:
+    """Where each commit took effect, each run's cursors and where each STOP cut issue, from the records and REBASE.
+
+    A stopped run's last shot has no marker, so it shares its shot number
+    with the next run's first shot. Records are therefore grouped by run
+    first, by their window times.
+    """
+
+    def __init__(self, block):
+        self.block = block
+        self.faults = block.faults
+        starts = [run.cursor for run in block.runs]
+        self.shots = [{} for _ in block.runs]
+        for index, record in enumerate(block.records):
+            run = bisect.bisect_right(starts, record.time) - 1
+            known = self.shots[run].setdefault(record.shot, (record.version, record.time))
+            if known != (record.version, record.time):
+                self.faults.add(f"record {index}: shot {record.shot} at t={record.time} with version "
+                                f"{record.version}, its other window at t={known[1]} with version {known[0]}")
+
+    def version(self, run, shot):
+        return self.shots[run][shot][0] if shot in self.shots[run] else None
+
+    def cursor_after(self, run, shot):
+        """Cursor that the boundary closing shot ``shot - 1`` left, from the window of shot ``shot``."""
+        return self.shots[run][shot][1] - WINDOW_OFFSET if shot in self.shots[run] else None
+
+    def place(self, model):
+        """Give the model every commit and return (run, rebase map, entries left to issue) per run."""
+        block = self.block
+        bench = block.bench
+        plans = []
+        first_shot = 0
+        for run_index, run in enumerate(block.runs):
+            rebase = {}
+            for number in range(1, run.boundaries):
+                cursor = self.cursor_after(run_index, first_shot + number)
+                if cursor is not None:
+                    rebase[number] = cursor
+            if run.boundaries:
+                rebase[run.boundaries] = run.last_cursor
+            for number in range(1, run.boundaries):
+                shot = first_shot + number
+                before, after = self.version(run_index, shot - 1), self.version(run_index, shot)
+                if before is None or after is None or after == before:
+                    continue
+                copies = after - before
+                leave = (rebase[number] >> 2) - REBASE_LEAD
+                start = leave - COPY_LEAVE * copies
+                version = block.versions[after]
+                model.commit(start + COPY_ACTIVE, base_calibration(version), opcode_table(version), after,
+                             boundary=shot)
+            entries = None
+            if run.stopped:
+                partial = first_shot + run.boundaries
+                entries = ENTRIES_PER_SHOT * run.boundaries
+                if partial in self.shots[run_index]:
+                    entries += MEASURE_ENTRIES
+                elif self.pulse_after(run.last_cursor if run.boundaries else run.cursor):
+                    entries += PULSE_ENTRIES
+            plans.append((run, rebase, entries))
+            first_shot += run.boundaries
+        # Such a commit has not started before its CTRL write ends, and the
+        # frequencies it keeps are the only values whose cycle shows later
+        for cycle, number in block.between:
+            version = block.versions[number]
+            model.commit(bench.timebase_cycle(cycle), base_calibration(version), opcode_table(version), number)
+        return plans
+
+    def pulse_after(self, cursor):
+        """True when an XY line plays where the first pulse after ``cursor`` would start.
+
+        STOP leaves issue a number of entries that the specification leaves to
+        pipeline timing. The records show whether the measurement of the last
+        shot was issued; without it, this tells whether its pulse bundle was.
+        """
+        bench = self.block.bench
+        first = bench.bench_cycle((cursor + 32) >> 2)
+        for cycle in range(first, first + 2):
+            for line in range(XY_LINES):
+                if cycle in bench.capture and bench.xy_word(cycle, line):
+                    return True
+        return False
+
+
+def commit_setup(block, program):
+    first = block.versions[1]
+    envelopes = {tone: block.envelope for tone in range(16)}
+    readout = programs.readout_drive() + [(0, 0)] * (dsp.ENV_SAMPLES - READOUT_SAMPLES)
+    for qubit in READOUT_QUBITS:
+        envelopes[16 + qubit] = readout
+    weights = {qubit: block.weights + [(0, 0)] * (dsp.WEIGHT_SAMPLES - WINDOW_LENGTH) for qubit in READOUT_QUBITS}
+    return Setup(program, opcode_table(first), base_calibration(first), tone_envelopes=envelopes,
+                 weights=weights, version=1)
+
+
+def check_commits(block, program, last):
     bench = block.bench
     faults = block.faults
-    by_time = {}
-    sensitive = 0
+    model = TopModel(commit_setup(block, program), adc=adc_source(bench), sync_cycle=bench.epoch >> 2)
+    plan = CommitPlan(block)
+    plans = plan.place(model)
+    uncertain = []
+    rebase_faults = []
+    for index, (run, rebase, entries) in enumerate(plans):
+        final = index == len(plans) - 1
+        # Earlier runs stop as soon as the queues are empty, since the model steps on through the next RUN
+        expected = model.run(run.cursor, end_cycle=bench.timebase_cycle(last) if final else None, tail=0,
+                             credits=UNLIMITED_CREDITS, rebase=rebase, stop_after=entries)
+        uncertain += [item for item in expected.uncertain if item[0] != "queue full, issue stalls"]
+        rebase_faults += expected.rebase_faults
+        shots = len(expected.shots)
+        if shots != run.boundaries:
+            faults.add(f"run {index}: REBASE counts {run.boundaries} boundaries, the model leaves {shots}")
+    if uncertain:
+        faults.add(f"the model cannot place these exactly: {uncertain[:4]}")
+    if rebase_faults:
+        faults.add(f"cursors that no rebase of the specification gives: {rebase_faults[:4]}")
+    if model.commits:
+        faults.add(f"commits the model never reached: {sorted(model.commits)}")
+
+    compare_dac(bench, expected, bench.sync_cycle, last, faults)
+    faults.check("records", block.records, model.records)
     for index, record in enumerate(block.records):
-        if record.version not in block.versions:
-            faults.add(f"record {index} carries version {record.version}, which was never committed")
-            continue
         allowed = active_versions(block.version_reads, bench, record.time)
         if record.version not in allowed:
-            faults.add(f"record {index} at t={record.time} has version {record.version}, active were {list(allowed)}")
-        qubit = READOUT_QUBITS[record.line]
-        candidates = {v: block.versions[v] for v in allowed if v in block.versions} | {
-            record.version: block.versions[record.version]
-        }
-        bits = window_bits(bench.adc_words, bench.bench_cycle, bench.epoch >> 2, record.time, qubit, block.weights,
-                           candidates)
-        if bits is None:
-            faults.add(f"record {index}: no ADC words for its window")
-            continue
-        if record.bits & 1 != bits[record.version]:
-            faults.add(f"record {index} (version {record.version}): bit {record.bits & 1}, the version's "
-                       f"discriminator gives {bits[record.version]}")
-        if len(set(bits.values())) > 1:
-            sensitive += 1
-        by_time.setdefault(record.time, set()).add(record.version)
-    for time, versions in by_time.items():
-        if len(versions) > 1:
-            faults.add(f"the two feedlines' windows at t={time} carry versions {sorted(versions)}")
-
-    paired = 0
-    pulses = pulses_on_lines(bench, first, last)
-    for line, time, samples in pulses:
-        window_versions = by_time.get(time + MEASURE_WAIT + WINDOW_DELAY)
-        allowed = active_versions(block.version_reads, bench, time)
-        fits = [
-            (number, tone)
-            for number in allowed if number in block.versions
-            for tone in range(4 * line, 4 * line + 4)
-            if matches(block.versions[number], tone, block.envelope, samples)
-        ]
-        numbers = {number for number, _ in fits}
-        if not numbers:
-            faults.add(f"pulse on XY line {line} at t={time} ({len(samples)} samples) fits no single version "
-                       f"of {list(allowed)}")
-        elif window_versions is not None:
-            paired += 1
-            if not numbers & window_versions:
-                faults.add(f"pulse on XY line {line} at t={time} fits versions {sorted(numbers)}, "
-                           f"its window runs under {sorted(window_versions)}")
-    block.log.info(f"{len(block.records)} records checked, {sensitive} of them would change bit under another "
-                   f"active version; {len(pulses)} pulses checked, {paired} paired with their window")
-    if not pulses or not block.records:
-        faults.add("no pulse or no record to check")
+            faults.add(f"record {index} at t={record.time} has version {record.version}, VERSION read {list(allowed)}")
+    versions = sorted({record.version for record in block.records})
+    block.log.info(f"{len(block.records)} records under {len(versions)} versions, {len(model.pulses)} pulses, "
+                   f"{len(plans)} runs ({sum(run.stopped for run, _, _ in plans)} stopped), "
+                   f"{last - bench.sync_cycle + 1} cycles compared")
+    if len(versions) < 2 or not model.pulses:
+        faults.add("fewer than two versions or no pulse to check")
