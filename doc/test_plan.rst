@@ -772,3 +772,35 @@ were added, took 43 minutes on one core, and 197 of 200 programs matched
 the model. The other three (seeds 22, 54 and 70) differed only in the record
 time of a late window, which the model has since taken from the
 specification's rule (``top_random_host: late_window_record``).
+
+The random commits (``top_commit: random_commits``) run a loop of short shots,
+each a pulse on one random tone of every XY line and a measurement of qubits 0
+and 8, while the host writes a new version to the shadow copy and commits it.
+A commit is made in one of four ways: while the program runs, so it takes
+effect at a shot boundary; twice in a row with the second COMMIT written
+during the copy; after a STOP; or after the program has halted. After the
+last two the program is started again with RUN. RECORD_CFG holds back every
+shot until both of its windows have a credit, so no record is dropped.
+
+The model places each commit from what the block reports. The records carry
+the version and shot of every window, so a version that changes between two
+shots of one run marks the boundary where a commit took effect, and the
+window time of the shot after a boundary gives the cursor the boundary left.
+REBASE, read once the block has drained after each run, gives the number of
+boundaries of the run and the last cursor. Where a STOP cut the program, the
+records show whether the last measurement was issued, and if it was not, the
+DAC shows whether the pulse bundle before it was, since the specification
+leaves that to pipeline timing. The specification does not say in which
+cycle a commit makes the new registers active, which shows in the phase
+accumulators when a frequency changes. The test takes it from the
+microarchitecture notes (active from two cycles after the copy starts, and
+issue leaves the boundary 259 cycles after the copy starts), and a commit
+made after STOP or HALT keeps the tone frequencies of the version before,
+because the notes give no start cycle for it. With that, every DAC word from
+SYNC to the end and every record is compared bit-exact with the model, as in
+the random programs, and each record's version must also lie between the
+VERSION reads around its time.
+
+``make test-commit-full`` runs 2,000 commits in ``SHARDS`` runs (the number
+of cores by default), each in ``build/long/commit/shard-N`` with its first
+commit number as its seed.
