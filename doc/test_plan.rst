@@ -766,7 +766,10 @@ gating and is only checked to be no smaller than the start count.
 
 ``make test-random-long SEEDS=200`` runs the first test over more seeds
 outside CI, split into ``SHARDS`` runs (the number of cores by default) of
-consecutive seeds, each in ``build/long/random/shard-N``. Its last run, on
+consecutive seeds, each in ``build/long/random/shard-N``. The first program
+of every shard starts after ``rst_n``, so a failing seed is rerun with its
+whole shard (``RANDOM_FIRST_SEED`` and ``RANDOM_PROGRAMS`` as the shard's
+line printed them). Its last run, on
 the RTL before this release's last merges and before the comparisons above
 were added, took 43 minutes on one core, and 197 of 200 programs matched
 the model. The other three (seeds 22, 54 and 70) differed only in the record
