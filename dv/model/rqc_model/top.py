@@ -180,13 +180,13 @@ class Expectation:
 
 
 class TopModel:
-    """Expected behaviour of the block for one run of a program.
+    """Expected behaviour of the block for a run of a program, or several in turn.
 
     The timebase reads ``4 * sync_cycle`` in the cycle SYNC cleared the phase
     accumulators, and the model steps from that cycle, with the calibration
-    of ``setup`` active throughout. ``adc(cycle, line)`` returns the four
-    (I, Q) samples a feedline presents in a cycle. Cycles are timebase
-    cycles (``timebase >> 2``).
+    of ``setup`` active until a commit given to ``commit``.
+    ``adc(cycle, line)`` returns the four (I, Q) samples a feedline presents
+    in a cycle. Cycles are timebase cycles (``timebase >> 2``).
 
     The run starts in the cycle whose timebase is ``cursor_start - 4 * REBASE_LEAD``.
     Issue timing is not part of the specification, so entries are written
@@ -267,7 +267,6 @@ class TopModel:
         self.idle_cycles = 0
         self.info_events = []
         self.pulse_starts = [0] * NUM_LANES
-        self.late_info_known = True
         self.marks = {"records": 0, "pulses": 0, "windows": 0, "shots": 0, "issue_reports": 0, "timeline_reports": 0}
         self.version = setup.version
         self.table = setup.opcode_table
@@ -303,16 +302,17 @@ class TopModel:
             raise ValueError("RUN before the cycle the model has reached")
         if rebase is not None:
             self.rebase = dict(rebase)
-        self.step_to(run_cycle)
         if self.issue is None:
             self.issue = Issue(self.table, cursor=cursor_start, credits=credits, shot_hook=self._shot)
         else:
-            self.issue.set_table(self.table)
             self.issue.start(cursor_start)
             self.issue.credits = credits
         for name, items in (("records", self.records), ("pulses", self.pulses), ("windows", self.windows), ("shots", self.issue.shots)):
             self.marks[name] = len(items)
         self.anchor = (run_cycle, 0)
+        self.step_to(run_cycle)
+        # A commit of the drained block before RUN brings its table
+        self.issue.set_table(self.table)
         first = len(self.core.fifo)
         result = self.core.run(self.setup.start_pc)
         if stop_after is not None:
