@@ -72,6 +72,7 @@ class RandomBlock:
         self.last_case = None
         self.compare_from = None
         self.reset_window = None
+        self.activity = None
 
     async def restart(self):
         """rst_n for a few cycles; memories keep their contents."""
@@ -236,7 +237,7 @@ class RandomBlock:
         if expected.rebase_faults:
             faults.add(f"REBASE values that no rebase of the specification gives: {expected.rebase_faults}")
         self.compare_outputs(expected, readback["last"], faults)
-        self.compare_counters(expected, readback, faults)
+        self.compare_counters(case, expected, readback, faults)
 
         faults.check("VERSION", readback["version"], case.setup.version)
         words = compare_registers(expected, readback, faults, extra_errors)
@@ -287,8 +288,13 @@ class RandomBlock:
             compare_dac(bench, expected, settled + 1, last, faults)
         self.compare_from = last + 1
 
-    def compare_counters(self, expected, readback, faults):
-        """ERR_INFO, LATE_INFO with no late event, and the ACTIVITY words."""
+    def compare_counters(self, case, expected, readback, faults):
+        """ERR_INFO, LATE_INFO with no late event, and the ACTIVITY words.
+
+        The start counts run on from program to program without rst_n, so
+        each program is checked for what it added, which keeps a mismatch
+        with the program that made it.
+        """
         info = readback["err_info"]
         if info not in expected.err_info:
             faults.add(f"ERR_INFO 0x{info:x}, expected {'one of ' if len(expected.err_info) > 1 else ''}"
@@ -296,7 +302,11 @@ class RandomBlock:
         if expected.late_info is None and expected.late_info_known:
             faults.check("LATE_INFO with no late event since rst_n", readback["late_info"], 0)
         words = [int.from_bytes(readback["activity"][8 * lane : 8 * lane + 8], "little") for lane in range(24)]
-        faults.check("ACTIVITY start counts", [word >> 32 for word in words], expected.pulse_starts)
+        starts = [word >> 32 for word in words]
+        seen_before, expected_before = self.activity if case.follow else ([0] * 24, [0] * 24)
+        faults.check("ACTIVITY starts in this program", [now - before for now, before in zip(starts, seen_before)],
+                     [now - before for now, before in zip(expected.pulse_starts, expected_before)])
+        self.activity = (starts, expected.pulse_starts)
         short = [lane for lane, word in enumerate(words) if word & 0xFFFFFFFF < word >> 32]
         if short:
             faults.add(f"ACTIVITY of lanes {short} counts fewer enabled cycles than cycles with a start")
