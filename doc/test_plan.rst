@@ -816,12 +816,71 @@ candidate that it cannot place exactly (an event within 24 cycles of its late
 limit, a queue that could fill, a shot boundary that could move the cursor)
 is replaced by the next one of its seed. Both feedlines see a seeded
 pseudo-random ADC pattern, so results and branches differ from program to
-program. Every DAC word from SYNC to the drained block is compared, with the
-result registers, records, every scratchpad word, ERR, SAT, HALT_INFO,
-LATE_INFO, the lane counters, SHOT_COUNT and the credits. ERR_INFO and the
-activity counters are not compared. ``make test-random-long SEEDS=200`` runs
-the first test over more seeds outside CI. Its last run took 43 minutes on
-one core. Of the 200 programs, 197 matched the model in every compared value,
-and the other three (seeds 22, 54 and 70) differed only in the record time of a
-late window, which the model has since taken from the specification's rule
-(``top_random_host: late_window_record``). That run has not been repeated.
+program.
+
+Most programs start after ``rst_n`` and a SYNC. About one in four follows the
+program before it with only a new program load and RUN, and about one in
+seven with a core reset first, as drawn from the seed. Such a program starts
+with an operation through a mask register that the earlier program wrote, so
+the held value plays after RUN and nothing plays after the core reset. The
+model runs the whole chain as one block, with the registers, masks, loop
+counters, issued counts, result registers, tone frames and flux holds carried
+or cleared as the specification says, and the counters carried through both.
+The host clears ERR and SAT before each follow-on RUN.
+
+Every DAC word from SYNC to the drained block is compared, through the gaps
+between programs, with the result registers, records, every scratchpad word,
+ERR, SAT, HALT_INFO, LATE_INFO (zero while no late event has been seen since
+``rst_n``), ERR_INFO, the lane late and unresolved counts, the start counts
+of ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
+show its old or its new held value for up to four cycles after the write.
+The specification does not fix the cycle in which each kind of event reaches
+ERR_INFO, so the model gives every event a span of cycles (from the entry
+cycle to the lane for timeline reports, around the lane cycle for cuts, and
+from issue's lower bound to the late limit for DUP_QUBIT) and accepts any
+event that can be the last. The enabled-cycle count of ACTIVITY depends on
+gating and is only checked to be no smaller than the start count.
+
+``make test-random-long SEEDS=200`` runs the first test over more seeds
+outside CI, split into ``SHARDS`` runs (the number of cores by default) of
+consecutive seeds, each in ``build/long/random/shard-N``. The first program
+of every shard starts after ``rst_n``, so a failing seed is rerun with its
+whole shard (``RANDOM_FIRST_SEED`` and ``RANDOM_PROGRAMS`` as the shard's
+line printed them). Its last run, on
+the RTL before this release's last merges and before the comparisons above
+were added, took 43 minutes on one core, and 197 of 200 programs matched
+the model. The other three (seeds 22, 54 and 70) differed only in the record
+time of a late window, which the model has since taken from the
+specification's rule (``top_random_host: late_window_record``).
+
+The random commits (``top_commit: random_commits``) run a loop of short shots,
+each a pulse on one random tone of every XY line and a measurement of qubits 0
+and 8, while the host writes a new version to the shadow copy and commits it.
+A commit is made in one of four ways: while the program runs, so it takes
+effect at a shot boundary; twice in a row with the second COMMIT written
+during the copy; after a STOP; or after the program has halted. After the
+last two the program is started again with RUN. RECORD_CFG holds back every
+shot until both of its windows have a credit, so no record is dropped.
+
+The model places each commit from what the block reports. The records carry
+the version and shot of every window, so a version that changes between two
+shots of one run marks the boundary where a commit took effect, and the
+window time of the shot after a boundary gives the cursor the boundary left.
+REBASE, read once the block has drained after each run, gives the number of
+boundaries of the run and the last cursor. Where a STOP cut the program, the
+records show whether the last measurement was issued, and if it was not, the
+DAC shows whether the pulse bundle before it was, since the specification
+leaves that to pipeline timing. The specification does not say in which
+cycle a commit makes the new registers active, which shows in the phase
+accumulators when a frequency changes. The test takes it from the
+microarchitecture notes (active from two cycles after the copy starts, and
+issue leaves the boundary 259 cycles after the copy starts), and a commit
+made after STOP or HALT keeps the tone frequencies of the version before,
+because the notes give no start cycle for it. With that, every DAC word from
+SYNC to the end and every record is compared bit-exact with the model, as in
+the random programs, and each record's version must also lie between the
+VERSION reads around its time.
+
+``make test-commit-full`` runs 2,000 commits in ``SHARDS`` runs (the number
+of cores by default), each in ``build/long/commit/shard-N`` with its first
+commit number as its seed.
