@@ -137,6 +137,26 @@ cocotb_env = COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOP) \
 	PYTHONPATH=$(CURDIR)/$(call test_dir,$(1)):$(CURDIR)/dv/model:$(CURDIR)/dv/tests/common \
 	PYTHONDONTWRITEBYTECODE=1 PATH=$(abspath $(VENV))/bin:$$PATH
 
+# Verilator models
+# Tests with the same top, sources, defines and parameters share one model,
+# built once per make call and named after the first of them in TESTS.
+model_dir = $(BUILD)/verilator/$(1)
+verilator_key = $(strip $($(1)_TOP) / $($(1)_FILES) / $($(1)_DEFINES) / $($(1)_PARAMS))
+same_text = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
+verilator_model = $(or $(firstword $(foreach other,$(TESTS), \
+	$(if $(call same_text,$(call verilator_key,$(other)),$(call verilator_key,$(1))),$(other)))),$(1))
+
+# A model that does not build fails every test that runs it, through build.rc.
+define model_rules
+$(call model_dir,$(1))/build.rc: $(VENV)/.installed FORCE
+	@rm -rf $(call model_dir,$(1))
+	@mkdir -p $(call model_dir,$(1))
+	@echo "build $(1) on verilator"
+	@( $$(call verilator_build,$($(1)_TOP),$$(call source_args,$($(1)_FILES)),$($(1)_DEFINES),$($(1)_PARAMS),$(call model_dir,$(1))/obj) ) \
+	  > $(call model_dir,$(1))/build.log 2>&1; status=$$$$?; echo $$$$status > $$@; \
+	  test $$$$status = 0 || cat $(call model_dir,$(1))/build.log
+endef
+
 define test_rules
 run-sim-$(1): $(VENV)/.installed
 	@rm -rf $(BUILD)/test/$(1)/$(SIM)
@@ -146,15 +166,15 @@ run-sim-$(1): $(VENV)/.installed
 	  $$(call $(SIM)_run,$($(1)_TOP),$$(call source_args,$($(1)_FILES)),$($(1)_DEFINES),$($(1)_PARAMS),$$(call test_seed,$(1)),$$(call test_dut,$(1)),$($(1)_START)) \
 	  > $(BUILD)/test/$(1)/$(SIM)/sim.log 2>&1; echo $$$$? > $(BUILD)/test/$(1)/$(SIM)/sim.rc
 
-run-verilator-$(1): $(VENV)/.installed
+run-verilator-$(1): $(call model_dir,$(call verilator_model,$(1)))/build.rc
 	@rm -rf $(BUILD)/test/$(1)/verilator
 	@mkdir -p $(BUILD)/test/$(1)/verilator
 	@echo "test $(1) on verilator"
-	@( $$(call verilator_build,$($(1)_TOP),$$(call source_args,$($(1)_FILES)),$($(1)_DEFINES),$($(1)_PARAMS),$(BUILD)/test/$(1)/verilator/obj) ) \
-	  > $(BUILD)/test/$(1)/verilator/build.log 2>&1 \
-	  || { echo 1 > $(BUILD)/test/$(1)/verilator/sim.rc; cat $(BUILD)/test/$(1)/verilator/build.log; exit 0; }
-	@$$(call cocotb_env,$(1),$(BUILD)/test/$(1)/verilator) timeout $$(call test_timeout,$(1)) \
-	  $$(call verilator_run,$(BUILD)/test/$(1)/verilator/obj,$$(call test_seed,$(1)),$(BUILD)/test/$(1)/verilator) \
+	@test "$$$$(cat $$<)" = 0 \
+	  || { echo "model $(call verilator_model,$(1)) did not build" > $(BUILD)/test/$(1)/verilator/sim.log; \
+	       echo 1 > $(BUILD)/test/$(1)/verilator/sim.rc; exit 0; }; \
+	  $$(call cocotb_env,$(1),$(BUILD)/test/$(1)/verilator) timeout $$(call test_timeout,$(1)) \
+	  $$(call verilator_run,$(call model_dir,$(call verilator_model,$(1)))/obj,$$(call test_seed,$(1)),$(BUILD)/test/$(1)/verilator) \
 	  > $(BUILD)/test/$(1)/verilator/sim.log 2>&1; echo $$$$? > $(BUILD)/test/$(1)/verilator/sim.rc
 
 test-$(1): $(RUN_PREFIX)$(1)
@@ -164,6 +184,7 @@ test-verilator-$(1): run-verilator-$(1)
 	@$(CHECK_RESULTS) $(BUILD)/test/$(1)/verilator
 endef
 $(foreach test,$(TESTS),$(eval $(call test_rules,$(test))))
+$(foreach model,$(sort $(foreach test,$(TESTS),$(call verilator_model,$(test)))),$(eval $(call model_rules,$(model))))
 
 # Reference model self-checks, read like the simulator runs
 MODEL_RUN := $(BUILD)/test/model/pytest
@@ -317,6 +338,7 @@ gate_top_FILES = $(GATE_SIM_OPTIONS) $(GATE_NETLIST) $(ASAP7_CELL_MODELS) $(GATE
 gate_top_START := x
 gate_top_TIMEOUT := 14400
 $(eval $(call test_rules,gate_top))
+$(eval $(call model_rules,gate_top))
 
 .PHONY: gate-sim
 
