@@ -10,6 +10,10 @@ JOBS ?= $(shell nproc)
 SEED ?= 1
 TEST_TIMEOUT ?= 900
 
+# A make under a parallel parent takes its job slots from the parent's pool,
+# and one started alone opens a pool of JOBS slots.
+SUB_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 include tools/tools.mk
 
 # Shipped file lists
@@ -85,7 +89,7 @@ venv: $(VENV)/.installed
 LINT_STAMPS := $(patsubst rtl/%.f,$(BUILD)/lint/%.ok,$(RTL_LISTS))
 
 lint:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_STAMPS)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(LINT_STAMPS)
 	@echo "lint the bound checkers with rqc_top"
 	@$(call lint_checkers,rqc_top,-f rtl/rqc_top.f,$(sort $(wildcard dv/checkers/*.sv)))
 	@echo "lint clean: $(notdir $(RTL_LISTS)) and the checkers"
@@ -111,7 +115,7 @@ $(BUILD)/lint/%.ok: rtl/%.f rtl/lint_waivers.vlt FORCE
 ELAB_STAMPS := $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(ELAB_TOPS)))
 
 elab:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ELAB_STAMPS)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(ELAB_STAMPS)
 	@echo "elab clean: $(ELAB_TOPS)"
 
 $(BUILD)/elab/%.ok: FORCE
@@ -201,7 +205,7 @@ test-model: run-model
 	@$(CHECK_RESULTS) $(MODEL_RUN)
 
 test: $(VENV)/.installed
-	@$(MAKE) --no-print-directory -j$(JOBS) run-model $(addprefix $(RUN_PREFIX),$(TESTS))
+	@$(MAKE) --no-print-directory $(SUB_JOBS) run-model $(addprefix $(RUN_PREFIX),$(TESTS))
 	@$(CHECK_RESULTS) $(MODEL_RUN) $(foreach test,$(TESTS),$(BUILD)/test/$(test)/$(SIM))
 
 # Mutants
@@ -240,7 +244,7 @@ COVERAGE_SCRIPT = $(PYTHON) dv/scripts/coverage_report.py
 coverage: $(VENV)/.installed
 	@rm -rf $(COVERAGE_BUILD)
 	@$(COVERAGE_SCRIPT) config $(COVERAGE_CONFIG_FILE)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_BUILD) VENV=$(VENV) \
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) BUILD=$(COVERAGE_BUILD) VENV=$(VENV) \
 	  RTL_COVERAGE=1 COVERAGE_CONFIG=$(COVERAGE_CONFIG_FILE) $(COVERAGE_MAKE_FLAGS) \
 	  $(addprefix run-verilator-,$(coverage_order))
 	@$(MAKE) --no-print-directory coverage-report
@@ -363,7 +367,7 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(FORMAL_PROOFS)))
 .PHONY: formal
 
 formal:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_STAMPS)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(FORMAL_STAMPS)
 	@echo "formal proved: $(FORMAL_PROOFS)"
 
 $(BUILD)/formal/%.ok: formal/%.sby FORCE
