@@ -22,7 +22,7 @@ VERILATOR_FLAGS := --timescale $(SIM_TIMESCALE) --assert \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--vpi --public-flat-rw --prefix Vtop -o Vtop
 VERILATOR_COVERAGE_FLAGS = --coverage-line --coverage-user $(COVERAGE_CONFIG)
-VERILATOR_MAKE_FLAGS := -j$(JOBS) OPT_FAST=-O2 OPT_SLOW=-O1
+VERILATOR_MAKE_FLAGS = $(SUB_JOBS) OPT_FAST=-O2 OPT_SLOW=-O1
 
 # $(call verilator_build,top,sources,defines,params,object dir)
 verilator_build = verilator -cc --exe -Mdir $(5) --top-module $(1) \
