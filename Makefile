@@ -204,8 +204,13 @@ run-model: $(VENV)/.installed
 test-model: run-model
 	@$(CHECK_RESULTS) $(MODEL_RUN)
 
+# The longest tests start first
+TEST_FIRST ?= top_stats top_random top_power top_random_host readout top_commit top_review \
+	top_reset top_errors top top_latency tone_synth8
+test_order = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
+
 test: $(VENV)/.installed
-	@$(MAKE) --no-print-directory $(SUB_JOBS) run-model $(addprefix $(RUN_PREFIX),$(TESTS))
+	@$(MAKE) --no-print-directory $(SUB_JOBS) $(addprefix $(RUN_PREFIX),$(test_order)) run-model
 	@$(CHECK_RESULTS) $(MODEL_RUN) $(foreach test,$(TESTS),$(BUILD)/test/$(test)/$(SIM))
 
 # Mutants
