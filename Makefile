@@ -215,9 +215,17 @@ test: $(VENV)/.installed
 
 # Mutants
 # Each mutant of dv/mutants/mutants.tsv is applied to a copy of the tree and
-# run against its test; units listed in dv/mutants/enabled.txt take part.
+# run against the one test case that its row names, as a job of its own.
+# Units listed in dv/mutants/enabled.txt take part.
+MUTANT_RUNS = $(shell python3 dv/mutants/run.py list)
+
 mutants: $(VENV)/.installed
-	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	@$(PYTHON) dv/mutants/run.py clear
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(addprefix mutant-,$(MUTANT_RUNS))
+	@$(PYTHON) dv/mutants/run.py report
+
+mutant-%: $(VENV)/.installed
+	@$(PYTHON) dv/mutants/run.py one $*
 
 # Equivalence proofs of surviving mutants, outside CI (a few minutes each)
 mutants-prove:

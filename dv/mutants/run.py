@@ -1,16 +1,16 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run its test.
 
-A mutant is killed when its test reports a failed testcase or the simulator
-stops on a failed assertion. A copy that does not build is reported as such
-and is not a kill. Units named in enabled.txt take part; the others are
-listed as not run. The run fails if any enabled mutant survives, unless the
-table's waiver column gives a reason.
+Each row names one test case, and only that case runs. A mutant is killed
+when the case fails or the simulator stops on a failed assertion. A copy that
+does not build, or a case that does not run, is reported as such and is not a
+kill. Units named in enabled.txt take part; the others are listed as not run.
+The make target runs each mutant as a job of its own and then the report,
+which fails if any enabled mutant is not killed, unless it ran, survived and
+the table's waiver column gives a reason.
 """
 import argparse
-import concurrent.futures
 import csv
-import os
 import shutil
 import subprocess
 import sys
@@ -22,6 +22,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WORK = ROOT / "build" / "mutants"
 COPIED = ["Makefile", "tools", "rtl", "dv"]
+WAIVABLE = ("survived", "timeout")
 
 
 def apply(row, tree):
@@ -47,7 +48,7 @@ def verdict(test_dir):
     cases = root.findall(".//testcase")
     failed = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
     if not cases:
-        return "no build"
+        return "no case ran"
     if failed:
         return "killed"
     if codes and codes[0].read_text().strip() not in ("0", ""):
@@ -67,24 +68,19 @@ def run_one(row, venv, timeout):
             shutil.copy2(source, tree / name)
     problem = apply(row, tree)
     if problem:
-        return row, f"not applied ({problem})"
+        return f"not applied ({problem})"
     test, _, testcase = row["test"].partition(":")
-    command = ["make", "--no-print-directory", f"VENV={venv}", f"run-sim-{test}", f"{test}_TIMEOUT={timeout}"]
-    if testcase:
-        command.append(f"TESTCASE={testcase}")
+    if not testcase:
+        return "no case named"
+    # The filter is searched in module.case, so anchor it to the whole case name
+    command = ["make", "--no-print-directory", f"VENV={venv}", f"run-sim-{test}", f"{test}_TIMEOUT={timeout}",
+               f"TESTCASE=\\.{testcase}\\b"]
     subprocess.run(command, cwd=tree, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                    stdin=subprocess.DEVNULL, check=False)
-    return row, verdict(tree / "build" / "test" / test)
+    return verdict(tree / "build" / "test" / test)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=600)
-    parser.add_argument("--all", action="store_true", help="run every unit, not only the enabled ones")
-    parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
-    args = parser.parse_args()
-
+def read_rows(args):
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     enabled = set()
@@ -93,21 +89,59 @@ def main():
     chosen = [row for row in rows if args.all or row["unit"] in enabled]
     if args.only:
         chosen = [row for row in chosen if row["id"] in args.only]
-    skipped = [row for row in rows if row not in chosen]
+    return rows, chosen
 
-    venv = (ROOT / "build" / "venv").resolve()
+
+def describe(row, outcome):
+    return (f"{row['id']} {row['unit']:14} {outcome:10} {row['file']}: {row['old'].strip()} -> "
+            f"{row['new'].strip()}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("command", choices=["list", "clear", "one", "report"],
+                        help="list the chosen ids, clear the last outcomes, run one mutant, or total the outcomes")
+    parser.add_argument("ids", nargs="*", help="mutant id for one")
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--all", action="store_true", help="run every unit, not only the enabled ones")
+    parser.add_argument("--only", nargs="*", default=[], help="take only these mutant ids")
+    args = parser.parse_args()
+    rows, chosen = read_rows(args)
+
+    if args.command == "list":
+        print(" ".join(row["id"] for row in chosen))
+        return 0
+
+    if args.command == "clear":
+        for path in WORK.glob("*.outcome"):
+            path.unlink()
+        return 0
+
+    if args.command == "one":
+        found = [row for row in rows if row["id"] in args.ids]
+        if len(found) != 1:
+            print(f"mutant {' '.join(args.ids)}: one id of the table is needed")
+            return 1
+        row = found[0]
+        outcome = run_one(row, (ROOT / "build" / "venv").resolve(), args.timeout)
+        (WORK / f"{row['id']}.outcome").write_text(outcome + "\n")
+        print(describe(row, outcome))
+        return 0
+
     outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda row: run_one(row, venv, args.timeout), chosen):
-            outcomes.append((row, outcome))
-            print(f"{row['id']} {row['unit']:14} {outcome:10} {row['file']}: {row['old'].strip()} -> "
-                  f"{row['new'].strip()}")
+    for row in chosen:
+        path = WORK / f"{row['id']}.outcome"
+        outcome = path.read_text().strip() if path.is_file() else "no outcome"
+        outcomes.append((row, outcome))
+        print(describe(row, outcome))
+    skipped = [row for row in rows if row not in chosen]
     for row in skipped:
         print(f"{row['id']} {row['unit']:14} not run    (unit not enabled)")
 
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
+    # A waiver covers a mutant that runs and survives, never one that did not run
     bad = [(row, outcome) for row, outcome in outcomes
-           if outcome != "killed" and not row.get("waiver", "").strip()]
+           if outcome != "killed" and not (outcome in WAIVABLE and row.get("waiver", "").strip())]
     print(f"mutants: {killed} killed of {len(outcomes)} run, {len(skipped)} not run")
     return 1 if bad else 0
 
