@@ -51,7 +51,7 @@ test_dut = $(or $($(1)_DUT),$($(1)_TOP))
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 test_dir = $(patsubst %/,%,$(dir $(firstword $(wildcard dv/tests/*/$($(1)_MODULE).py))))
 
-.PHONY: help lint test test-report test-model run-model mutants mutants-prove elab venv tool-versions clean
+.PHONY: help ci lint test test-report test-model run-model mutants mutants-prove elab venv tool-versions clean
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix test-verilator-,$(TESTS))
 .PHONY: $(addprefix run-sim-,$(TESTS)) $(addprefix run-verilator-,$(TESTS))
 
@@ -59,6 +59,7 @@ test_dir = $(patsubst %/,%,$(dir $(firstword $(wildcard dv/tests/*/$($(1)_MODULE
 RUN_PREFIX := $(if $(filter verilator,$(SIM)),run-verilator-,run-sim-)
 
 help:
+	@echo "make ci                   every check of CI in one pool of JOBS job slots"
 	@echo "make lint                 lint every rtl/*.f list"
 	@echo "make test                 run every test on the simulator"
 	@echo "make test-NAME            run one test"
@@ -75,6 +76,15 @@ help:
 	@echo "make pnr [UNIT=name]      lay out every unit, or one, and prove it equal"
 	@echo "make gate-sim             run the reset check and the Bell-state test on the synthesized netlist"
 	@echo "tests: $(TESTS)"
+
+# Continuous integration
+# Every check shares one pool of JOBS job slots, so no check waits for the
+# slowest job of another. Coverage, whose top-level model takes longest to
+# build, goes first.
+CI_CHECKS := coverage test mutants formal lint elab
+
+ci: $(VENV)/.installed
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_CHECKS)
 
 # Python environment
 $(VENV)/.installed: dv/requirements.txt
