@@ -249,12 +249,12 @@ test-report: $(VENV)/.installed
 # Every test runs again under Verilator with coverage, in a folder of its own,
 # and only runs in which every test case passed are merged. A test that only
 # changes the start state differs on the simulator alone, so it is not repeated.
-# The longest builds and runs start first.
+# The longest runs start first, and the shared top-level model is built first.
 # COVERAGE_MIN=0 reports without the 90% check, and COVERAGE_POINTS=0 without
 # the check of the test plan's cover points.
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_TESTS ?= $(foreach test,$(TESTS),$(if $(filter x,$($(test)_START)),,$(test)))
-COVERAGE_FIRST ?= top readout tone_synth8 timeline flux
+COVERAGE_FIRST ?= $(TEST_FIRST) timeline flux
 coverage_order = $(foreach test,$(COVERAGE_FIRST),$(filter $(test),$(COVERAGE_TESTS))) \
 	$(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS))
 COVERAGE_MIN ?= 90
