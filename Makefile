@@ -10,6 +10,10 @@ JOBS ?= $(shell nproc)
 SEED ?= 1
 TEST_TIMEOUT ?= 900
 
+# A make under a parallel parent takes its job slots from the parent's pool,
+# and one started alone opens a pool of JOBS slots.
+SUB_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 include tools/tools.mk
 
 # Shipped file lists
@@ -47,7 +51,7 @@ test_dut = $(or $($(1)_DUT),$($(1)_TOP))
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 test_dir = $(patsubst %/,%,$(dir $(firstword $(wildcard dv/tests/*/$($(1)_MODULE).py))))
 
-.PHONY: help lint test test-report test-model run-model mutants mutants-prove elab venv tool-versions clean
+.PHONY: help ci lint test test-report test-model run-model mutants mutants-prove elab venv tool-versions clean
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix test-verilator-,$(TESTS))
 .PHONY: $(addprefix run-sim-,$(TESTS)) $(addprefix run-verilator-,$(TESTS))
 
@@ -55,6 +59,7 @@ test_dir = $(patsubst %/,%,$(dir $(firstword $(wildcard dv/tests/*/$($(1)_MODULE
 RUN_PREFIX := $(if $(filter verilator,$(SIM)),run-verilator-,run-sim-)
 
 help:
+	@echo "make ci                   every check of CI in one pool of JOBS job slots"
 	@echo "make lint                 lint every rtl/*.f list"
 	@echo "make test                 run every test on the simulator"
 	@echo "make test-NAME            run one test"
@@ -72,6 +77,15 @@ help:
 	@echo "make gate-sim             run the reset check and the Bell-state test on the synthesized netlist"
 	@echo "tests: $(TESTS)"
 
+# Continuous integration
+# Every check shares one pool of JOBS job slots, so no check waits for the
+# slowest job of another. Coverage, whose top-level model takes longest to
+# build, goes first.
+CI_CHECKS := coverage test mutants formal lint elab
+
+ci: $(VENV)/.installed
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_CHECKS)
+
 # Python environment
 $(VENV)/.installed: dv/requirements.txt
 	rm -rf $(VENV)
@@ -85,7 +99,7 @@ venv: $(VENV)/.installed
 LINT_STAMPS := $(patsubst rtl/%.f,$(BUILD)/lint/%.ok,$(RTL_LISTS))
 
 lint:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_STAMPS)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(LINT_STAMPS)
 	@echo "lint the bound checkers with rqc_top"
 	@$(call lint_checkers,rqc_top,-f rtl/rqc_top.f,$(sort $(wildcard dv/checkers/*.sv)))
 	@echo "lint clean: $(notdir $(RTL_LISTS)) and the checkers"
@@ -111,7 +125,7 @@ $(BUILD)/lint/%.ok: rtl/%.f rtl/lint_waivers.vlt FORCE
 ELAB_STAMPS := $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(ELAB_TOPS)))
 
 elab:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ELAB_STAMPS)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(ELAB_STAMPS)
 	@echo "elab clean: $(ELAB_TOPS)"
 
 $(BUILD)/elab/%.ok: FORCE
@@ -137,6 +151,26 @@ cocotb_env = COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOP) \
 	PYTHONPATH=$(CURDIR)/$(call test_dir,$(1)):$(CURDIR)/dv/model:$(CURDIR)/dv/tests/common \
 	PYTHONDONTWRITEBYTECODE=1 PATH=$(abspath $(VENV))/bin:$$PATH
 
+# Verilator models
+# Tests with the same top, sources, defines and parameters share one model,
+# built once per make call and named after the first of them in TESTS.
+model_dir = $(BUILD)/verilator/$(1)
+verilator_key = $(strip $($(1)_TOP) / $($(1)_FILES) / $($(1)_DEFINES) / $($(1)_PARAMS))
+same_text = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
+verilator_model = $(or $(firstword $(foreach other,$(TESTS), \
+	$(if $(call same_text,$(call verilator_key,$(other)),$(call verilator_key,$(1))),$(other)))),$(1))
+
+# A model that does not build fails every test that runs it, through build.rc.
+define model_rules
+$(call model_dir,$(1))/build.rc: $(VENV)/.installed FORCE
+	@rm -rf $(call model_dir,$(1))
+	@mkdir -p $(call model_dir,$(1))
+	@echo "build $(1) on verilator"
+	@( $$(call verilator_build,$($(1)_TOP),$$(call source_args,$($(1)_FILES)),$($(1)_DEFINES),$($(1)_PARAMS),$(call model_dir,$(1))/obj) ) \
+	  > $(call model_dir,$(1))/build.log 2>&1; status=$$$$?; echo $$$$status > $$@; \
+	  test $$$$status = 0 || cat $(call model_dir,$(1))/build.log
+endef
+
 define test_rules
 run-sim-$(1): $(VENV)/.installed
 	@rm -rf $(BUILD)/test/$(1)/$(SIM)
@@ -146,15 +180,15 @@ run-sim-$(1): $(VENV)/.installed
 	  $$(call $(SIM)_run,$($(1)_TOP),$$(call source_args,$($(1)_FILES)),$($(1)_DEFINES),$($(1)_PARAMS),$$(call test_seed,$(1)),$$(call test_dut,$(1)),$($(1)_START)) \
 	  > $(BUILD)/test/$(1)/$(SIM)/sim.log 2>&1; echo $$$$? > $(BUILD)/test/$(1)/$(SIM)/sim.rc
 
-run-verilator-$(1): $(VENV)/.installed
+run-verilator-$(1): $(call model_dir,$(call verilator_model,$(1)))/build.rc
 	@rm -rf $(BUILD)/test/$(1)/verilator
 	@mkdir -p $(BUILD)/test/$(1)/verilator
 	@echo "test $(1) on verilator"
-	@( $$(call verilator_build,$($(1)_TOP),$$(call source_args,$($(1)_FILES)),$($(1)_DEFINES),$($(1)_PARAMS),$(BUILD)/test/$(1)/verilator/obj) ) \
-	  > $(BUILD)/test/$(1)/verilator/build.log 2>&1 \
-	  || { echo 1 > $(BUILD)/test/$(1)/verilator/sim.rc; cat $(BUILD)/test/$(1)/verilator/build.log; exit 0; }
-	@$$(call cocotb_env,$(1),$(BUILD)/test/$(1)/verilator) timeout $$(call test_timeout,$(1)) \
-	  $$(call verilator_run,$(BUILD)/test/$(1)/verilator/obj,$$(call test_seed,$(1)),$(BUILD)/test/$(1)/verilator) \
+	@test "$$$$(cat $$<)" = 0 \
+	  || { echo "model $(call verilator_model,$(1)) did not build" > $(BUILD)/test/$(1)/verilator/sim.log; \
+	       echo 1 > $(BUILD)/test/$(1)/verilator/sim.rc; exit 0; }; \
+	  $$(call cocotb_env,$(1),$(BUILD)/test/$(1)/verilator) timeout $$(call test_timeout,$(1)) \
+	  $$(call verilator_run,$(call model_dir,$(call verilator_model,$(1)))/obj,$$(call test_seed,$(1)),$(BUILD)/test/$(1)/verilator) \
 	  > $(BUILD)/test/$(1)/verilator/sim.log 2>&1; echo $$$$? > $(BUILD)/test/$(1)/verilator/sim.rc
 
 test-$(1): $(RUN_PREFIX)$(1)
@@ -164,6 +198,7 @@ test-verilator-$(1): run-verilator-$(1)
 	@$(CHECK_RESULTS) $(BUILD)/test/$(1)/verilator
 endef
 $(foreach test,$(TESTS),$(eval $(call test_rules,$(test))))
+$(foreach model,$(sort $(foreach test,$(TESTS),$(call verilator_model,$(test)))),$(eval $(call model_rules,$(model))))
 
 # Reference model self-checks, read like the simulator runs
 MODEL_RUN := $(BUILD)/test/model/pytest
@@ -179,15 +214,28 @@ run-model: $(VENV)/.installed
 test-model: run-model
 	@$(CHECK_RESULTS) $(MODEL_RUN)
 
+# The longest tests start first
+TEST_FIRST ?= top_stats top_random top_power top_random_host readout top_commit top_review \
+	top_reset top_errors top top_latency tone_synth8
+test_order = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
+
 test: $(VENV)/.installed
-	@$(MAKE) --no-print-directory -j$(JOBS) run-model $(addprefix $(RUN_PREFIX),$(TESTS))
+	@$(MAKE) --no-print-directory $(SUB_JOBS) $(addprefix $(RUN_PREFIX),$(test_order)) run-model
 	@$(CHECK_RESULTS) $(MODEL_RUN) $(foreach test,$(TESTS),$(BUILD)/test/$(test)/$(SIM))
 
 # Mutants
 # Each mutant of dv/mutants/mutants.tsv is applied to a copy of the tree and
-# run against its test; units listed in dv/mutants/enabled.txt take part.
+# run against the one test case that its row names, as a job of its own.
+# Units listed in dv/mutants/enabled.txt take part.
+MUTANT_RUNS = $(shell python3 dv/mutants/run.py list)
+
 mutants: $(VENV)/.installed
-	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	@$(PYTHON) dv/mutants/run.py clear
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(addprefix mutant-,$(MUTANT_RUNS))
+	@$(PYTHON) dv/mutants/run.py report
+
+mutant-%: $(VENV)/.installed
+	@$(PYTHON) dv/mutants/run.py one $*
 
 # Equivalence proofs of surviving mutants, outside CI (a few minutes each)
 mutants-prove:
@@ -201,12 +249,12 @@ test-report: $(VENV)/.installed
 # Every test runs again under Verilator with coverage, in a folder of its own,
 # and only runs in which every test case passed are merged. A test that only
 # changes the start state differs on the simulator alone, so it is not repeated.
-# The longest builds and runs start first.
+# The longest runs start first, and the shared top-level model is built first.
 # COVERAGE_MIN=0 reports without the 90% check, and COVERAGE_POINTS=0 without
 # the check of the test plan's cover points.
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_TESTS ?= $(foreach test,$(TESTS),$(if $(filter x,$($(test)_START)),,$(test)))
-COVERAGE_FIRST ?= top readout tone_synth8 timeline flux
+COVERAGE_FIRST ?= $(TEST_FIRST) timeline flux
 coverage_order = $(foreach test,$(COVERAGE_FIRST),$(filter $(test),$(COVERAGE_TESTS))) \
 	$(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS))
 COVERAGE_MIN ?= 90
@@ -219,7 +267,7 @@ COVERAGE_SCRIPT = $(PYTHON) dv/scripts/coverage_report.py
 coverage: $(VENV)/.installed
 	@rm -rf $(COVERAGE_BUILD)
 	@$(COVERAGE_SCRIPT) config $(COVERAGE_CONFIG_FILE)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_BUILD) VENV=$(VENV) \
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) BUILD=$(COVERAGE_BUILD) VENV=$(VENV) \
 	  RTL_COVERAGE=1 COVERAGE_CONFIG=$(COVERAGE_CONFIG_FILE) $(COVERAGE_MAKE_FLAGS) \
 	  $(addprefix run-verilator-,$(coverage_order))
 	@$(MAKE) --no-print-directory coverage-report
@@ -317,6 +365,7 @@ gate_top_FILES = $(GATE_SIM_OPTIONS) $(GATE_NETLIST) $(ASAP7_CELL_MODELS) $(GATE
 gate_top_START := x
 gate_top_TIMEOUT := 14400
 $(eval $(call test_rules,gate_top))
+$(eval $(call model_rules,gate_top))
 
 .PHONY: gate-sim
 
@@ -341,7 +390,7 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(FORMAL_PROOFS)))
 .PHONY: formal
 
 formal:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_STAMPS)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(FORMAL_STAMPS)
 	@echo "formal proved: $(FORMAL_PROOFS)"
 
 $(BUILD)/formal/%.ok: formal/%.sby FORCE
