@@ -112,6 +112,8 @@ module rqc_timeline #(
       .sync_ignored_pulse(sync_ignored_pulse)
   );
 
+  wire [CYCLE_W-1:0] now_cycle = timebase[`RQC_TIME_W-1:2];
+
   // Per-lane results
   wire [LANES-1:0] queue_idle;
   wire [LANES-1:0] arm_idle;
