@@ -1,6 +1,10 @@
 // A gated clock passes an edge exactly when its gate was open before it
 //
-// Checks start with the first reset, since state before it is random.
+// Checks start in the second cycle of the first reset, since state before it
+// is random and the gate's latch takes a known enable only in the first low
+// phase of reset. A data gate has no reset term, so from unknown values its
+// enable can still be unknown in a reset cycle, and such an edge is not
+// judged.
 module rqc_gated_clock_chk (
     input  logic clk,
     input  logic rst_n,
@@ -14,10 +18,13 @@ module rqc_gated_clock_chk (
   logic edge_toggle;
   logic toggle_before;
   logic pass_before;
+  logic reset_before;
+  logic armed;
 
   initial begin
     seen_reset  = 1'b0;
     edge_toggle = 1'b0;
+    armed       = 1'b0;
     checking    = 1'b0;
   end
 
@@ -34,11 +41,14 @@ module rqc_gated_clock_chk (
   always @(posedge clk) begin
     toggle_before <= edge_toggle;
     pass_before   <= pass;
-    checking      <= seen_reset;
+    reset_before  <= !rst_n;
+    armed         <= seen_reset;
+    checking      <= armed;
   end
 
   a_gated_edge :
-  assert property (@(posedge clk) disable iff (!checking) (edge_toggle ^ toggle_before) == pass_before)
+  assert property (@(posedge clk) disable iff (!checking || (reset_before && $isunknown(pass_before)))
+      (edge_toggle ^ toggle_before) == pass_before)
   else $error("gated clock edge against its enable");
 
   // Whether the gate passed the last edge, for held-state checks
