@@ -372,49 +372,6 @@ Errors
 ERR bits are sticky and cleared by writing one. ``irq`` is high while
 ``ERR & IRQ_EN`` is non-zero, and it changes in the same cycle as ERR.
 
-When an event reaches ERR in the same cycle as the write that clears its
-bit, the event wins. The rule holds for every ERR bit and every SAT bit, and
-its outcome in that cycle is:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Register or port
-     - Outcome
-   * - ERR bit of the event
-     - Stays set. Other bits named in the write are cleared.
-   * - SAT bit of the event (write to SAT)
-     - Stays set. ERR.SAT is set by the event as well.
-   * - LATE_INFO (write of one to ERR.LATE)
-     - Holds the event's lane and time, because this event is the first late
-       event since the clear. A later late event does not replace it.
-   * - ERR_INFO
-     - Takes the event's report. Writes to ERR never change ERR_INFO.
-   * - ``irq``
-     - Stays high, with no low cycle, if the event's bit is enabled in IRQ_EN.
-
-An event that reaches ERR one cycle before the write is cleared with the
-others (LATE_INFO then keeps its old value until the next late event), and
-one that reaches it in the cycle after sets the bit again, with ``irq`` low
-for that one cycle. When several late events reach ERR in one cycle,
-LATE_INFO takes the lowest lane.
-
-ERR_INFO takes one report a cycle. A lane event (UNRESOLVED, REPLACED,
-WINDOW_GAP or CUT) reaches ERR and ERR_INFO in the third cycle after it
-leaves its arm stage, which is cycle ``C - 7`` for an event on time, and
-DUP_QUBIT reaches them in the cycle after issue drops the operation. When
-reports meet in one cycle, ERR_INFO takes the first of these:
-
-1. UNRESOLVED, REPLACED or WINDOW_GAP, from the lowest lane, and within that
-   lane an unresolved event before a replaced pulse before a gap. The qubit
-   is the condition qubit (the first unresolved own qubit for an own-qubit
-   condition), the qubit of the lowest replaced tone, or the qubit of the
-   lowest gap-muted readout tone.
-2. DUP_QUBIT, with the lowest qubit the two operations share and lane 0.
-3. CUT on a tone line, for the lowest tone that cut, with its lane and qubit.
-4. CUT on a flux channel, for the lowest channel, with lane ``6 + c`` and
-   qubit ``c``.
-
 .. list-table::
    :header-rows: 1
 
@@ -478,6 +435,49 @@ reports meet in one cycle, ERR_INFO takes the first of these:
 
 An unmapped address gets DECERR. A full queue stalls issue and is not an
 error.
+
+When an event reaches ERR in the same cycle as the write that clears its
+bit, the event wins. The rule holds for every ERR bit and every SAT bit, and
+its outcome in that cycle is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register or port
+     - Outcome
+   * - ERR bit of the event
+     - Stays set. Other bits named in the write are cleared.
+   * - SAT bit of the event (write to SAT)
+     - Stays set. ERR.SAT is set by the event as well.
+   * - LATE_INFO (write of one to ERR.LATE)
+     - Holds the event's lane and time, because this event is the first late
+       event since the clear. A later late event does not replace it.
+   * - ERR_INFO
+     - Takes the event's report. Writes to ERR never change ERR_INFO.
+   * - ``irq``
+     - Stays high, with no low cycle, if the event's bit is enabled in IRQ_EN.
+
+An event that reaches ERR one cycle before the write is cleared with the
+others (LATE_INFO then keeps its old value until the next late event), and
+one that reaches it in the cycle after sets the bit again, with ``irq`` low
+for that one cycle. When several late events reach ERR in one cycle,
+LATE_INFO takes the lowest lane.
+
+ERR_INFO takes one report a cycle. A lane event (UNRESOLVED, REPLACED,
+WINDOW_GAP or CUT) reaches ERR and ERR_INFO in the third cycle after it
+leaves its arm stage, which is cycle ``C - 7`` for an event on time, and
+DUP_QUBIT reaches them in the cycle after issue drops the operation. When
+reports meet in one cycle, ERR_INFO takes the first of these:
+
+1. UNRESOLVED, REPLACED or WINDOW_GAP, from the lowest lane, and within that
+   lane an unresolved event before a replaced pulse before a gap. The qubit
+   is the condition qubit (the first unresolved own qubit for an own-qubit
+   condition), the qubit of the lowest replaced tone, or the qubit of the
+   lowest gap-muted readout tone.
+2. DUP_QUBIT, with the lowest qubit the two operations share and lane 0.
+3. CUT on a tone line, for the lowest tone that cut, with its lane and qubit.
+4. CUT on a flux channel, for the lowest channel, with lane ``6 + c`` and
+   qubit ``c``.
 
 AXI4 slave
 ----------
