@@ -277,9 +277,19 @@ unit testbench as one-off cases, which are not in the suite.
        ``phase_inc`` had no reset, it would take the sum at that edge and
        keep it behind the shut gate, and the phase accumulators would add it
        again after the reset.
-     - High if it happened
+     - High
      - No fault in the design as written. ``phase_inc`` and ``phase_valid``
        share one reset (``rst_n`` and the core reset together), and the gate
        opens during it.
      - Bound checker ``a_present_held`` in every timeline test, among them
        ``timeline: test_rst_n_in_traffic``
+   * - The issue FIFO's RAM is gated. It holds one word, which is read in
+       cycle ``c`` while one entry is stored, so the gate is shut in
+       ``c + 1``. If the read register loaded a cycle after the read, it
+       would keep the previous word and issue would expand that word twice.
+     - High
+     - No fault. The FIFO's RAM is built from flops, and its read register
+       loads at the edge that ends the read cycle, in which the enable (an
+       entry stored) is high.
+     - ``formal/rqc_commit_issue.sby``: a_fifo_held; ``quantum_issue`` and
+       ``cp_issue`` tests

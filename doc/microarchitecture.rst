@@ -367,6 +367,14 @@ progress. Then CURSOR_START is copied into the cursor, and ``issue_idle`` stays
 low until that copy is done. With nothing left over this takes one cycle after
 the pulse, well before the pipeline's first entry arrives.
 
+Three clock gates in issue stop registers that have nothing to do. The
+FIFO's RAM is clocked while an entry is offered or stored, the mask registers
+and issued counts while a mask write is dispatched or an operation sits in
+the lookup stage, and the lookup hold registers while a fresh lookup sits
+there. Each enable covers its registers' load conditions, and the commit
+proof in ``formal/`` shows that nothing behind a shut gate would have
+changed.
+
 A layer of one mask write and a bundle of four single-step operations takes
 six cycles at dispatch and four at expansion, so layers are sustained every
 six cycles from fetch to queue write. The first queue write follows the

@@ -43,6 +43,7 @@ module rqc_commit_issue_formal (
       .clk           (clk),
       .rst_n         (rst_n),
       .core_rst_n    (core_rst_n),
+      .test_mode     (1'b0),
       .s_qi_valid    (s_qi_valid),
       .s_qi_kind     (s_qi_kind),
       .s_qi_data     (s_qi_data),
@@ -141,6 +142,59 @@ module rqc_commit_issue_formal (
       a_no_write_in_copy : assert (!(copy_busy && m_q_valid != '0));
       a_empty_in_copy : assert (!copy_busy || pipe_empty);
       a_empty_at_shot : assert (!shot_wait || pipe_empty);
+    end
+  end
+
+  // Issue's clock gates: the cell passes every edge here, so a register
+  // behind a gate that was shut must come out of the edge unchanged by itself
+  localparam int FIFO_DEPTH = `RQC_ISSUE_FIFO_DEPTH;
+
+  logic [FIFO_DEPTH*35+34:0] fifo_state;
+  logic [8*16+16*`RQC_SEQ_W-1:0] count_state;
+  logic [4+16+3*51+12+10+10:0] hold_state;
+
+  always_comb begin
+    for (int e = 0; e < FIFO_DEPTH; e++) begin
+      fifo_state[e*35+:35] = u_issue.u_fifo.u_ram.g_flops.mem[e];
+    end
+    fifo_state[FIFO_DEPTH*35+:35] = u_issue.u_fifo.u_ram.g_flops.rd_data_reg;
+    for (int r = 0; r < 8; r++) begin
+      count_state[r*16+:16] = u_issue.mask_reg[r];
+    end
+    count_state[8*16+:16*`RQC_SEQ_W] = u_issue.count_reg;
+    hold_state = {
+      u_issue.hold_enables_reg,
+      u_issue.hold_xy_phase_reg,
+      u_issue.hold_xy_pulse_reg,
+      u_issue.hold_flux_pulse_reg,
+      u_issue.hold_ro_pulse_reg,
+      u_issue.hold_acq_len_reg,
+      u_issue.hold_acq_wstart_reg,
+      u_issue.hold_acq_delay_reg
+    };
+  end
+
+  logic fifo_pass_reg;
+  logic count_pass_reg;
+  logic hold_pass_reg;
+  logic [FIFO_DEPTH*35+34:0] fifo_state_reg;
+  logic [8*16+16*`RQC_SEQ_W-1:0] count_state_reg;
+  logic [4+16+3*51+12+10+10:0] hold_state_reg;
+
+  always_ff @(posedge clk) begin
+    fifo_pass_reg   <= u_issue.u_fifo.ram_en;
+    count_pass_reg  <= u_issue.state_en;
+    hold_pass_reg   <= u_issue.hold_en;
+    fifo_state_reg  <= fifo_state;
+    count_state_reg <= count_state;
+    hold_state_reg  <= hold_state;
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_reg) begin
+      a_fifo_held : assert (fifo_pass_reg || fifo_state == fifo_state_reg);
+      a_count_held : assert (count_pass_reg || count_state == count_state_reg);
+      a_hold_held : assert (hold_pass_reg || hold_state == hold_state_reg);
     end
   end
 

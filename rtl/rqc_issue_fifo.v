@@ -3,13 +3,15 @@
 // Entries sit in a one-read one-write RAM and the oldest is read ahead into
 // the RAM's output register, which is the head we present. Full and empty are
 // registered from the next-state count, so s_ready and empty are exact in the
-// cycle after every push or pop.
+// cycle after every push or pop. The RAM's clock is gated while nothing is
+// offered and nothing is stored.
 module rqc_issue_fifo #(
     parameter DEPTH = 16,
     parameter WIDTH = 35
 ) (
     input wire clk,
     input wire rst,
+    input wire test_mode,
 
     input  wire             s_valid,
     input  wire [WIDTH-1:0] s_data,
@@ -43,11 +45,23 @@ module rqc_issue_fifo #(
   wire head_valid_next = read || (head_valid_reg && !pop);
   wire [COUNT_W:0] total_next = {1'b0, stored_next} + {{COUNT_W{1'b0}}, head_valid_next};
 
+  // A push needs s_valid and a read needs a stored entry, and the read
+  // register loads in the read cycle, so a shut gate skips no change
+  wire ram_en = s_valid | (stored_reg != {COUNT_W{1'b0}}) | rst;
+  wire ram_clk;
+
+  rqc_clock_gate u_ram_gate (
+      .clk    (clk),
+      .en     (ram_en),
+      .test_en(test_mode),
+      .gclk   (ram_clk)
+  );
+
   rqc_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_ram (
-      .clk    (clk),
+      .clk    (ram_clk),
       .rd_en  (read),
       .rd_addr(rd_ptr_reg),
       .rd_data(m_data),

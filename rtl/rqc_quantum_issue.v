@@ -13,6 +13,7 @@ module rqc_quantum_issue (
     input wire clk,
     input wire rst_n,
     input wire core_rst_n,
+    input wire test_mode,
 
     // Issue FIFO
     input  wire        s_qi_valid,
@@ -81,16 +82,17 @@ module rqc_quantum_issue (
       .DEPTH(`RQC_ISSUE_FIFO_DEPTH),
       .WIDTH(FIFO_W)
   ) u_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_qi_valid),
-      .s_data ({s_qi_kind, s_qi_data}),
-      .s_ready(s_qi_ready),
-      .m_valid(head_valid),
-      .m_data (head),
-      .m_pop  (head_pop),
-      .empty  (fifo_empty),
-      .level  (fifo_level)
+      .clk      (clk),
+      .rst      (rst),
+      .test_mode(test_mode),
+      .s_valid  (s_qi_valid),
+      .s_data   ({s_qi_kind, s_qi_data}),
+      .s_ready  (s_qi_ready),
+      .m_valid  (head_valid),
+      .m_data   (head),
+      .m_pop    (head_pop),
+      .empty    (fifo_empty),
+      .level    (fifo_level)
   );
 
   wire [2:0] head_kind = head[34:32];
@@ -165,10 +167,22 @@ module rqc_quantum_issue (
     end
   end
 
-  // Mask registers
+  // Mask registers and issued counts
+  // Both change only with a mask write or an operation in the lookup stage,
+  // so their clock is gated by that, a registered superset of the count step.
+  wire state_en = mask_go | s1_valid_reg | rst;
+  wire state_clk;
+
+  rqc_clock_gate u_state_gate (
+      .clk    (clk),
+      .en     (state_en),
+      .test_en(test_mode),
+      .gclk   (state_clk)
+  );
+
   integer m;
 
-  always @(posedge clk) begin
+  always @(posedge state_clk) begin
     if (rst) begin
       for (m = 0; m < MASK_REGS; m = m + 1) begin
         mask_reg[m] <= 16'd0;
@@ -385,8 +399,18 @@ module rqc_quantum_issue (
     end
   end
 
-  always @(posedge clk) begin
-    if (s1_valid_reg && s1_fresh_reg && !s1_advance) begin
+  wire hold_en = s1_valid_reg && s1_fresh_reg;
+  wire hold_clk;
+
+  rqc_clock_gate u_hold_gate (
+      .clk    (clk),
+      .en     (hold_en),
+      .test_en(test_mode),
+      .gclk   (hold_clk)
+  );
+
+  always @(posedge hold_clk) begin
+    if (hold_en && !s1_advance) begin
       hold_enables_reg <= rd_enables;
       hold_xy_phase_reg <= rd_xy_phase;
       hold_xy_pulse_reg <= rd_xy_pulse;
@@ -405,7 +429,7 @@ module rqc_quantum_issue (
   integer k;
   wire count_step = s1_advance && !s1_marker_reg && s1_enables[`RQC_OP_ACQ_EN];
 
-  always @(posedge clk) begin
+  always @(posedge state_clk) begin
     if (rst) begin
       count_reg <= {(NQ * SW) {1'b0}};
     end else if (count_step) begin

@@ -424,6 +424,7 @@ module rqc_top #(
       .clk           (clk),
       .rst_n         (rst_n),
       .core_rst_n    (core_rst_n),
+      .test_mode     (test_mode),
       .s_qi_valid    (qi_valid),
       .s_qi_kind     (qi_kind),
       .s_qi_data     (qi_data),

@@ -70,6 +70,7 @@ class IssueEnv:
         dut = self.dut
         dut.rst_n.value = 0
         dut.core_rst_n.value = 0
+        dut.test_mode.value = 0
         dut.s_qi_valid.value = 0
         dut.s_qi_kind.value = 0
         dut.s_qi_data.value = 0

@@ -83,6 +83,7 @@ module rqc_cp_issue_tb (
       .clk           (clk),
       .rst_n         (rst_n),
       .core_rst_n    (core_rst_n),
+      .test_mode     (1'b0),
       .s_qi_valid    (qi_valid),
       .s_qi_kind     (qi_kind),
       .s_qi_data     (qi_data),
