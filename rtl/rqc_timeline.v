@@ -176,6 +176,7 @@ module rqc_timeline #(
         rqc_window_release u_release (
             .clk       (clk),
             .core_rst_n(core_clear_n),
+            .test_mode (test_mode),
             .sync_clear(sync_clear_pulse),
             .rel_valid (rel_valid),
             .rel_type  (rel_entry[`RQC_EV_TYPE]),
@@ -281,6 +282,7 @@ module rqc_timeline #(
         ) u_window (
             .clk         (clk),
             .core_rst_n  (core_clear_n),
+            .test_mode   (test_mode),
             .now_cycle   (now_cycle),
             .grp_class   (grp_class),
             .grp_pass    (grp_pass),

@@ -13,6 +13,7 @@ module rqc_window_merge #(
 ) (
     input  wire                                            clk,
     input  wire                                            core_rst_n,
+    input  wire                                            test_mode,
     input  wire [                         `RQC_TIME_W-3:0] now_cycle,
     input  wire [      `RQC_ARM_DEPTH*`RQC_TL_CLASS_W-1:0] grp_class,
     input  wire [                `RQC_ARM_DEPTH*TONES-1:0] grp_pass,
@@ -160,9 +161,21 @@ module rqc_window_merge #(
     end
   end
 
-  // Window fields are data, read only with their valid bit
-  always @(posedge clk) begin
-    if (|valid) begin
+  // Window fields are data, read only with their valid bit. They sit behind a
+  // gate that opens only for a load, because they would otherwise take the
+  // free clock in every idle cycle.
+  wire fields_en = |valid;
+  wire fields_clk;
+
+  rqc_clock_gate u_fields_gate (
+      .clk    (clk),
+      .en     (fields_en),
+      .test_en(test_mode),
+      .gclk   (fields_clk)
+  );
+
+  always @(posedge fields_clk) begin
+    if (fields_en) begin
       win_pos    <= pos;
       win_len    <= len;
       win_wstart <= wstart;

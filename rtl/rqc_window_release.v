@@ -9,6 +9,7 @@
 module rqc_window_release (
     input  wire                             clk,
     input  wire                             core_rst_n,
+    input  wire                             test_mode,
     input  wire                             sync_clear,
     input  wire                             rel_valid,
     input  wire [                      1:0] rel_type,
@@ -33,6 +34,18 @@ module rqc_window_release (
   wire [11:0] length_m1 = rel_len < LEN_MIN ? LEN_MIN : rel_len;
   wire [TIME_W-1:0] window_limit = rel_time + {{(TIME_W - 12) {1'b0}}, length_m1} + GAP + 1'b1;
 
+  // The limits and the parity change only on a release or a reset, so they
+  // run on a gated clock.
+  wire limit_en = rel_valid || !core_rst_n || sync_clear;
+  wire limit_clk;
+
+  rqc_clock_gate u_limit_gate (
+      .clk    (clk),
+      .en     (limit_en),
+      .test_en(test_mode),
+      .gclk   (limit_clk)
+  );
+
   reg [TIME_W-1:0] limit_reg[0:TONES-1];
   reg [TONES-1:0] gap;
   reg [TONES-1:0] raise;
@@ -45,7 +58,7 @@ module rqc_window_release (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge limit_clk) begin
     for (t = 0; t < TONES; t = t + 1) begin
       if (!core_rst_n || sync_clear) begin
         limit_reg[t] <= {TIME_W{1'b0}};
@@ -58,7 +71,7 @@ module rqc_window_release (
   // Shot parity, flipped by every released marker
   reg shot_reg;
 
-  always @(posedge clk) begin
+  always @(posedge limit_clk) begin
     if (!core_rst_n) begin
       shot_reg <= 1'b0;
     end else if (is_marker) begin
