@@ -188,7 +188,7 @@ unit testbench as one-off cases, which are not in the suite.
        (``res_marker_shot``). Results files each report by it. One bit tells
        only the open shot from the next, so a window must not report before
        the marker two shots back has passed, which the specification states
-       as a programming rule (Readout).
+       as a programming rule (Shot bits).
      - ``timeline``: test_marker_shot_sweep; ``readout``: marker_shot_sweep.
        The filing in results is that unit's own test
    * - A 1,024-sample window due 5 cycles after its write is late, is

@@ -958,10 +958,7 @@ A tone holds at most four muted windows between the cycle after they leave
 the arm stage and the cycle before they are seen. A program that keeps more
 waiting on one tone, which takes five or more gap-muted or late windows
 queued inside the span of one earlier window of that tone, gets undefined
-results. A window must also not complete before the marker that closes the
-shot two before its own has passed on its feedline (for example, two QSHOTs
-and then a short window on another tone, all inside the span of a
-4,096-sample window), or the shot it is counted in is undefined.
+results.
 
 Results, records and credits
 ----------------------------
