@@ -1214,6 +1214,12 @@ opens during either reset so that synchronous resets reach the registers.
    * - Lane counters, one per lane in the timeline and in the power manager
      - the two 32-bit counters of the lane
      - an increment of either counter, or ``rst_n`` low
+   * - Window release, one per acquisition lane
+     - the gap limits of the eight tones and the shot parity
+     - an entry released, or reset, or an honoured SYNC
+   * - Window fields, one per acquisition lane
+     - the presented window fields except the valid and gap bits
+     - a window presented in the next cycle
 
 The enable includes ``s_valid`` itself, so a queue takes a write in every
 cycle in which ``s_q_ready`` is high, even from a shut gate. What stays on
@@ -1225,7 +1231,8 @@ The gates are proved like the lane gates. The proof in ``formal/`` (queue
 storage, arm slots and lane counters) shows that every register behind a
 shut gate would have kept its value anyway, and the gate proof shows that the
 cell passes exactly the edges its enable asks for. Bound checkers repeat the
-properties in every simulation that includes them.
+properties in every simulation that includes them. The two window gates have
+the bound checker only, not a proof.
 
 The table counts the flip-flop bits of the full-size timeline by their clock.
 We counted them with Yosys after ``proc``, ``flatten`` and ``memory_map``,
