@@ -1284,6 +1284,12 @@ opens during either reset so that synchronous resets reach the registers.
    * - Pulse fields, one per tone line and flux channel
      - position, start, length, amplitude and flat length of each tone
      - a passing pulse in the decided group (the fields' load condition)
+   * - Window release, one per acquisition lane
+     - the gap limits of the eight tones and the shot parity
+     - an entry released, or reset, or an honoured SYNC
+   * - Window fields, one per acquisition lane
+     - the presented window fields except the valid and gap bits
+     - a window presented in the next cycle
 
 The enable includes ``s_valid`` itself, so a queue takes a write in every
 cycle in which ``s_q_ready`` is high, even from a shut gate. What stays on
@@ -1300,7 +1306,8 @@ properties in every simulation that includes them. The two merge gates are
 not in the proof yet. The pulse fields' gate opens on the fields' own load
 condition, and for the phase present stage a bound checker asserts in every
 timeline and top-level test that a shut gate skips only loads that would
-change nothing.
+change nothing. The two window gates
+have the bound checker only, not a proof.
 
 The table counts the flip-flop bits of the full-size timeline by their clock.
 We counted them in the Yosys netlist that ``make flop-domains`` reads (after
