@@ -50,7 +50,14 @@ module rqc_gate_host_formal (
     input logic [                31:0] mem_wr_wdata,
     input logic                        mem_rd_req,
     input logic                        mem_rd_spad,
-    input logic [`RQC_PROG_ADDR_W-1:0] mem_rd_addr
+    input logic [`RQC_PROG_ADDR_W-1:0] mem_rd_addr,
+    // Control and status registers, status and events left free
+    input logic                        csr_wr_en,
+    input logic [                11:3] csr_wr_addr,
+    input logic [                47:0] csr_wr_data,
+    input logic [                 5:0] csr_wr_strb,
+    input logic [                11:3] csr_rd_addr,
+    input logic [               511:0] csr_status
 );
 
   // Blocks under proof
@@ -82,6 +89,11 @@ module rqc_gate_host_formal (
   logic                        mem_rd_gnt;
   logic [                31:0] host_prog_rdata;
   logic [                31:0] host_spad_rdata;
+  logic [                63:0] csr_rd_data;
+  logic [                15:0] csr_outputs;
+  logic [`RQC_PROG_ADDR_W-1:0] csr_start_pc;
+  logic [     `RQC_TIME_W-1:0] csr_epoch;
+  logic [                 5:0] csr_record_reserve;
   // verilator lint_on UNUSEDSIGNAL
 
   rqc_host_fifo #(
@@ -198,6 +210,54 @@ module rqc_gate_host_formal (
       .host_spad_rdata(host_spad_rdata)
   );
 
+  // The status and event inputs are slices of one free word
+  rqc_csr u_csr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .test_mode        (test_mode),
+      .wr_en            (csr_wr_en),
+      .wr_addr          (csr_wr_addr),
+      .wr_data          (csr_wr_data),
+      .wr_strb          (csr_wr_strb),
+      .rd_addr          (csr_rd_addr),
+      .rd_data          (csr_rd_data),
+      .busy_write_pulse (csr_status[0]),
+      .core_running     (csr_outputs[0]),
+      .run_pulse        (csr_outputs[1]),
+      .stop_pulse       (csr_outputs[2]),
+      .start_pc         (csr_start_pc),
+      .core_rst_n       (csr_outputs[3]),
+      .commit_pending   (csr_outputs[4]),
+      .sync_arm         (csr_outputs[5]),
+      .epoch            (csr_epoch),
+      .gate_force       (csr_outputs[6]),
+      .record_reserve   (csr_record_reserve),
+      .drained          (csr_outputs[7]),
+      .late_clear       (csr_outputs[8]),
+      .irq              (csr_outputs[9]),
+      .core_state       (csr_status[2:1]),
+      .halt_pc          (csr_status[16:3]),
+      .halt_cause       (csr_status[20:17]),
+      .issue_idle       (csr_status[21]),
+      .timeline_empty   (csr_status[22]),
+      .lane_busy        (csr_status[46:23]),
+      .results_busy     (csr_status[47]),
+      .copy_busy        (csr_status[48]),
+      .commit_done_pulse(csr_status[49]),
+      .sync_done_pulse  (csr_status[50]),
+      .timebase         (csr_status[98:51]),
+      .cursor_start     (csr_status[146:99]),
+      .rebase           (csr_status[210:147]),
+      .version          (csr_status[226:211]),
+      .late_info        (csr_status[279:227]),
+      .err_set          (csr_status[279+`RQC_ERR_W:280]),
+      .err_info_pulse   (csr_status[300]),
+      .err_info         (csr_status[313:301]),
+      .sat_set          (csr_status[335:314])
+  );
+
+  assign csr_outputs[15:10] = '0;
+
   // Start in reset
   logic started_reg;
 
@@ -247,7 +307,13 @@ module rqc_gate_host_formal (
     u_mem.spad_hold_reg
   };
 
+  wire [`RQC_PROG_ADDR_W+`RQC_ERR_W+`RQC_TIME_W+5:0] settings = {
+    u_csr.start_pc_reg, u_csr.irq_en_reg, u_csr.epoch_reg, u_csr.record_cfg_reg
+  };
+
   logic [5:0] pass_reg;
+  logic settings_pass_reg;
+  logic [$bits(settings)-1:0] settings_reg;
   logic [2*72-1:0] w_entries_reg;
   logic [5*71-1:0] r_entries_reg;
   logic [$bits(words)-1:0] words_reg;
@@ -270,6 +336,8 @@ module rqc_gate_host_formal (
     fields_reg <= fields;
     prog_path_reg <= prog_path;
     spad_path_reg <= spad_path;
+    settings_pass_reg <= u_csr.settings_en || test_mode;
+    settings_reg <= settings;
   end
 
   // Properties
@@ -289,6 +357,11 @@ module rqc_gate_host_formal (
       a_fields_held : assert (pass_reg[2] || fields == fields_reg);
       a_prog_held : assert (pass_reg[1] || prog_path == prog_path_reg);
       a_spad_held : assert (pass_reg[0] || spad_path == spad_path_reg);
+      a_settings_write :
+      assert (!(u_csr.wr_start_pc || u_csr.wr_irq_en || u_csr.wr_epoch || u_csr.wr_record_cfg) ||
+              u_csr.settings_en);
+      a_settings_reset : assert (rst_n || u_csr.settings_en);
+      a_settings_held : assert (settings_pass_reg || settings == settings_reg);
 
       c_r_waiting : cover (rst_n && !test_mode && r_out_valid && !r_pop && !u_r_fifo.storage_en);
       c_prog_shut : cover (rst_n && !test_mode && prog_path_reg[67] && !u_mem.u_prog_gate.en);

@@ -10,6 +10,7 @@
 module rqc_csr (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        test_mode,
     // Host access
     input  wire                        wr_en,
     input  wire [                11:3] wr_addr,
@@ -161,8 +162,18 @@ module rqc_csr (
     end
   end
 
-  // Settings
-  always @(posedge clk) begin
+  // Settings, behind a clock gate that opens for their writes
+  wire settings_en = wr_start_pc | wr_irq_en | wr_epoch | wr_record_cfg | ~rst_n;
+  wire settings_clk;
+
+  rqc_clock_gate u_settings_gate (
+      .clk    (clk),
+      .en     (settings_en),
+      .test_en(test_mode),
+      .gclk   (settings_clk)
+  );
+
+  always @(posedge settings_clk) begin
     if (!rst_n) begin
       start_pc_reg   <= {`RQC_PROG_ADDR_W{1'b0}};
       irq_en_reg     <= {`RQC_ERR_W{1'b0}};

@@ -292,6 +292,7 @@ module rqc_host_port #(
   rqc_csr u_csr (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_mode        (test_mode),
       .wr_en            (csr_wr_en),
       .wr_addr          (csr_wr_addr),
       .wr_data          (csr_wr_data),

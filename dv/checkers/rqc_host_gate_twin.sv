@@ -39,6 +39,18 @@ bind rqc_host_regbus rqc_gate_group_chk #(
     .words    ('{{addr_reg, wdata_reg, wstrb_reg}})
 );
 
+bind rqc_csr rqc_gate_group_chk #(
+    .WIDTH(`RQC_PROG_ADDR_W + `RQC_ERR_W + `RQC_TIME_W + 6)
+) u_settings_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (settings_en),
+    .gclk     (settings_clk),
+    .request  (wr_start_pc || wr_irq_en || wr_epoch || wr_record_cfg || !rst_n),
+    .words    ('{{start_pc_reg, irq_en_reg, epoch_reg, record_cfg_reg}})
+);
+
 // The RAM arrays are left to the chip-select request, since comparing them
 // whole every cycle would dominate the simulation
 bind rqc_host_mem rqc_gate_group_chk #(
