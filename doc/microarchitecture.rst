@@ -1273,6 +1273,11 @@ still gets that second edge. The macro then sees no clock between accesses.
      - 89
      - a request while the bus is free
    * - Host port
+     - run settings in the control registers
+     - START_PC, IRQ_EN, EPOCH and RECORD_CFG
+     - 84
+     - a host write to one of them, or ``rst_n`` low
+   * - Host port
      - program and scratchpad RAMs, one gate each
      - the macros, the wrapper's read hold and the core's hold register
      - 68, 67
@@ -1333,7 +1338,8 @@ What stays on ``clk``
        register bus acknowledge
      - they open the lane gates and must see every cycle
    * - Host port
-     - CSR state, the AXI channel pointers, counts, ready and valid flags,
+     - CTRL, sticky and captured status registers, the AXI channel
+       pointers, counts, ready and valid flags,
        the burst engines (about 45 bits each), the read slots (about 40
        bits), the write merge word and the read low word (32 bits each), the
        delayed RAM selects
