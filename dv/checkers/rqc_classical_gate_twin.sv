@@ -26,7 +26,7 @@ bind rqc_classical rqc_gate_group_chk #(
     .words    (u_loop_counters.count_reg)
 );
 
-// A stall reloads ex_a and ex_b, which the held check covers
+// A stall reloads ex_a and ex_b, which matters only where the value changes
 bind rqc_classical rqc_gate_group_chk #(
     .WIDTH(173)
 ) u_ex_gate_twin (
@@ -35,7 +35,7 @@ bind rqc_classical rqc_gate_group_chk #(
     .test_mode(test_mode),
     .en(ex_en),
     .gclk(ex_clk),
-    .request(id_advance),
+    .request(id_advance || (ex_hold && (op_a != ex_a_reg || op_b != ex_b_reg))),
     .words(
     '{
         {
