@@ -754,8 +754,8 @@ The host clears ERR and SAT before each follow-on RUN.
 Every DAC word from SYNC to the drained block is compared, through the gaps
 between programs, with the result registers, records, every scratchpad word,
 ERR, SAT, HALT_INFO, LATE_INFO (zero while no late event has been seen since
-``rst_n``), ERR_INFO, the lane late and unresolved counts, the start counts
-of ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
+``rst_n``), ERR_INFO, the lane late and unresolved counts, the starts each
+program adds to ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
 show its old or its new held value for up to four cycles after the write.
 The specification does not fix the cycle in which each kind of event reaches
 ERR_INFO, so the model gives every event a span of cycles (from the entry
