@@ -804,6 +804,9 @@ SYNC to the end and every record is compared bit-exact with the model, as in
 the random programs, and each record's version must also lie between the
 VERSION reads around its time.
 
-``make test-commit-full`` runs 2,000 commits in ``SHARDS`` runs (the number
-of cores by default), each in ``build/long/commit/shard-N`` with its first
-commit number as its seed.
+``make test-commit-full`` runs 2,000 commits as 40 runs of 50
+(``COMMIT_PIECE``), at most ``SHARDS`` at once (the number of cores by
+default), each in ``build/long/commit/shard-N`` with its first commit number
+as its seed. A run keeps every DAC word it captured until the end, so longer
+runs would need more memory: 40 commits peaked at 0.66 GB and took 4
+minutes.

@@ -5,7 +5,9 @@ top_stats_MODULE := test_top_stats
 top_stats_TIMEOUT := 1800
 
 # Random commits; CI runs a fixed-seed subset, make test-commit-full all
-# 2,000 in shards (see run_shards), each with its first commit as its seed
+# 2,000 in pieces of COMMIT_PIECE (see run_shards), each with its first
+# commit as its seed. A run's captures grow with its length, so pieces of 50
+# keep each under 1 GB (a run of 40 commits peaked at 0.66 GB).
 TESTS += top_commit
 top_commit_TOP := rqc_top
 top_commit_FILES := rtl/rqc_top.f $(sort $(wildcard dv/checkers/*.sv))
@@ -13,6 +15,7 @@ top_commit_MODULE := test_top_commit
 top_commit_TIMEOUT := $(if $(COMMIT_COUNT),86400,1800)
 
 COMMITS_FULL ?= 2000
+COMMIT_PIECE ?= 50
 .PHONY: test-commit-full
 test-commit-full: $(VENV)/.installed
-	@$(call run_shards,commit,top_commit,random_commits,$(COMMITS_FULL),COMMIT_COUNT=$$count,SEED=$$first)
+	@$(call run_shards,commit,top_commit,random_commits,$(COMMITS_FULL),$(COMMIT_PIECE),COMMIT_COUNT=$$count,SEED=$$first)
