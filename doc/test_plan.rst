@@ -831,8 +831,8 @@ The host clears ERR and SAT before each follow-on RUN.
 Every DAC word from SYNC to the drained block is compared, through the gaps
 between programs, with the result registers, records, every scratchpad word,
 ERR, SAT, HALT_INFO, LATE_INFO (zero while no late event has been seen since
-``rst_n``), ERR_INFO, the lane late and unresolved counts, the start counts
-of ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
+``rst_n``), ERR_INFO, the lane late and unresolved counts, the starts each
+program adds to ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
 show its old or its new held value for up to four cycles after the write.
 The specification does not fix the cycle in which each kind of event reaches
 ERR_INFO, so the model gives every event a span of cycles (from the entry
@@ -881,6 +881,9 @@ SYNC to the end and every record is compared bit-exact with the model, as in
 the random programs, and each record's version must also lie between the
 VERSION reads around its time.
 
-``make test-commit-full`` runs 2,000 commits in ``SHARDS`` runs (the number
-of cores by default), each in ``build/long/commit/shard-N`` with its first
-commit number as its seed.
+``make test-commit-full`` runs 2,000 commits as 40 runs of 50
+(``COMMIT_PIECE``), at most ``SHARDS`` at once (the number of cores by
+default), each in ``build/long/commit/shard-N`` with its first commit number
+as its seed. A run keeps every DAC word it captured until the end, so longer
+runs would need more memory: 40 commits peaked at 0.66 GB and took 4
+minutes.
