@@ -381,23 +381,30 @@ tool-versions:
 	done
 
 # Formal proofs
-# Each formal/NAME.sby runs all of its tasks. sby exits non-zero unless every
-# task proves or reaches every cover, so a failed, undecided or timed-out
-# proof fails the target.
+# Each task of formal/NAME.sby runs as a job of its own, so that it holds a
+# job slot of its own, and a file without tasks runs whole. sby exits non-zero
+# unless the task proves or reaches every cover, so a failed, undecided or
+# timed-out proof fails the target. The depth-262 cover of the commit proof
+# takes longest and starts first.
 FORMAL_PROOFS := $(patsubst formal/%.sby,%,$(sort $(wildcard formal/*.sby)))
-FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(FORMAL_PROOFS)))
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' formal/$(1).sby)
+FORMAL_RUNS := $(foreach proof,$(FORMAL_PROOFS),$(or $(addprefix $(proof).,$(call formal_tasks,$(proof))),$(proof)))
+FORMAL_FIRST ?= rqc_commit.cover
+formal_order = $(filter $(FORMAL_FIRST),$(FORMAL_RUNS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))
+FORMAL_STAMPS = $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(formal_order)))
 
 .PHONY: formal
 
 formal:
 	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(FORMAL_STAMPS)
-	@echo "formal proved: $(FORMAL_PROOFS)"
+	@echo "formal proved: $(FORMAL_RUNS)"
 
-$(BUILD)/formal/%.ok: formal/%.sby FORCE
+$(BUILD)/formal/%.ok: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "formal $*"
-	@sby -f --prefix $(BUILD)/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	@sby -f --prefix $(BUILD)/formal/$(basename $*) formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) \
+	  > $(BUILD)/formal/$*.log 2>&1 \
 	  || { grep -E 'summary: (engine|  |unreached)|DONE|ERROR' $(BUILD)/formal/$*.log; exit 1; }
 	@grep -h 'DONE' $(BUILD)/formal/$*.log
 	@touch $@
