@@ -59,7 +59,8 @@ Current figures
 These figures come from a full run of ``bash .ci/run`` on a fresh clone,
 whose ``make coverage`` merged all 28 tests of the Makefile with every test
 case passing under Verilator and the three exclusions of the list applied.
-The whole CI run took 43 minutes on a shared 8-core machine.
+The whole CI run took 32 minutes and 76 CPU minutes on an 8-core machine
+that other work kept loaded to between 15 and 21 runnable jobs.
 
 .. list-table::
    :header-rows: 1
@@ -71,18 +72,14 @@ The whole CI run took 43 minutes on a shared 8-core machine.
    * - Branches
      - 1,348 of 1,350 (99.9%)
    * - Cover points of this plan
-     - 66 of 68 in that run, 68 of 68 since
+     - 68 of 68
 
 The two branches missed are in ``rqc_shot_stats.v`` (lines 252 and 253).
-In that run two cover points of the queue, ``cp_timeline_last_on_time`` and
-``cp_timeline_late_order``, were not hit because their checker was still
-bound to a register that the queue no longer has, and ``cp_results_shot_close``
-was bound the same way to a missing name and counted every cycle. All three
-were bound again to the current signals, and a coverage run of the timeline
-and results tests then hit the first two 30 and 199 times. ``make lint`` now
-refuses such a binding. The rarest cover points are hit once (the four
-calibration bank points, each by one directed case), so a change to those
-tests can lose them.
+Every cover point was hit. The checkers bind cover points by signal name,
+and ``make lint`` refuses a binding to a name that the unit does not have,
+which once left two queue points unhit. The rarest cover points are hit once
+(``cp_calib_write_held`` and ``cp_calib_write_at_copy_start``, each by one
+directed case), so a change to those tests can lose them.
 
 Host port
 ---------
