@@ -4,10 +4,18 @@
 // substance: the host port, calibration bank, classical pipeline, quantum
 // issue, timeline, two tone-synthesis configurations, flux, readout, results
 // and the power manager. Event and error pulses of the units are ORed here.
+// The size parameters give a smaller build for gate-level runs. It keeps
+// every register and lane number, and an absent tone, line or channel reads
+// and drives zero.
 `include "rqc_defs.vh"
 
 module rqc_top #(
-    parameter AXI_ID_WIDTH = 4
+    parameter AXI_ID_WIDTH  = 4,
+    parameter XY_LINES      = `RQC_NUM_XY_LINES,
+    parameter XY_TONES      = `RQC_XY_TONES,
+    parameter RO_TONES      = `RQC_RO_TONES,
+    parameter FLUX_CHANNELS = `RQC_NUM_FLUX,
+    parameter QUEUE_DEPTH   = `RQC_QUEUE_DEPTH
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -61,6 +69,7 @@ module rqc_top #(
 
   localparam LANE_FLUX0 = `RQC_LANE_FLUX0;
   localparam LANE_ACQ0 = `RQC_LANE_ACQ0;
+  localparam READOUT_TONES = `RQC_NUM_ACQ_LINES * RO_TONES;
 
   // Control and status
   wire                                   core_rst_n;
@@ -184,13 +193,16 @@ module rqc_top #(
   // Lanes
   wire [             `RQC_NUM_LANES-1:0] lane_clk;
   wire [             `RQC_NUM_LANES-1:0] lane_busy;
-  wire [         `RQC_NUM_QUBITS*32-1:0] ro_acc;
+  wire [           READOUT_TONES*32-1:0] ro_acc;
   wire [                            5:0] tone_cut_pulse;
   wire [                        6*5-1:0] tone_cut_tone;
   wire [                            5:0] tone_sat_pulse;
   wire                                   flux_cut_pulse;
   wire [                            3:0] flux_cut_channel;
   wire [              `RQC_NUM_FLUX-1:0] flux_sat_pulse;
+  wire [           FLUX_CHANNELS*64-1:0] flux_dac_data;
+  wire [              FLUX_CHANNELS-1:0] flux_busy;
+  wire [              FLUX_CHANNELS-1:0] flux_sat;
 
   // Results
   wire [            `RQC_NUM_QUBITS-1:0] res_valid;
@@ -452,7 +464,9 @@ module rqc_top #(
   );
 
   // Timebase, queues and arm stages
-  rqc_timeline u_timeline (
+  rqc_timeline #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_timeline (
       .clk             (clk),
       .rst_n           (rst_n),
       .core_rst_n      (core_rst_n),
@@ -509,11 +523,11 @@ module rqc_top #(
   // Tone synthesis, XY lines
   genvar line;
   generate
-    for (line = 0; line < `RQC_NUM_XY_LINES; line = line + 1) begin : g_xy
+    for (line = 0; line < XY_LINES; line = line + 1) begin : g_xy
       localparam TB = line * `RQC_XY_TONES;
 
       rqc_tone_synth #(
-          .TONES    (`RQC_XY_TONES),
+          .TONES    (XY_TONES),
           .TONE_BASE(TB)
       ) u_tone_synth (
           .clk             (clk),
@@ -521,16 +535,16 @@ module rqc_top #(
           .rst_n           (rst_n),
           .core_rst_n      (core_rst_n),
           .sync_clear_pulse(sync_clear_pulse),
-          .tone_pulse_valid(tone_pulse_valid[TB+:`RQC_XY_TONES]),
-          .tone_pulse_pos  (tone_pulse_pos[TB*2+:`RQC_XY_TONES*2]),
-          .tone_pulse_start(tone_pulse_start[TB*11+:`RQC_XY_TONES*11]),
-          .tone_pulse_len  (tone_pulse_len[TB*12+:`RQC_XY_TONES*12]),
-          .tone_pulse_amp  (tone_pulse_amp[TB*16+:`RQC_XY_TONES*16]),
-          .tone_pulse_flat (tone_pulse_flat[TB*12+:`RQC_XY_TONES*12]),
-          .tone_phase_valid(tone_phase_valid[TB+:`RQC_XY_TONES]),
-          .tone_phase_inc  (tone_phase_inc[TB*64+:`RQC_XY_TONES*64]),
-          .tone_freq       (tone_freq[TB*32+:`RQC_XY_TONES*32]),
-          .tone_amp        (tone_amp[TB*16+:`RQC_XY_TONES*16]),
+          .tone_pulse_valid(tone_pulse_valid[TB+:XY_TONES]),
+          .tone_pulse_pos  (tone_pulse_pos[TB*2+:XY_TONES*2]),
+          .tone_pulse_start(tone_pulse_start[TB*11+:XY_TONES*11]),
+          .tone_pulse_len  (tone_pulse_len[TB*12+:XY_TONES*12]),
+          .tone_pulse_amp  (tone_pulse_amp[TB*16+:XY_TONES*16]),
+          .tone_pulse_flat (tone_pulse_flat[TB*12+:XY_TONES*12]),
+          .tone_phase_valid(tone_phase_valid[TB+:XY_TONES]),
+          .tone_phase_inc  (tone_phase_inc[TB*64+:XY_TONES*64]),
+          .tone_freq       (tone_freq[TB*32+:XY_TONES*32]),
+          .tone_amp        (tone_amp[TB*16+:XY_TONES*16]),
           .lmem_req        (lmem_req),
           .lmem_we         (lmem_we),
           .lmem_sel        (lmem_sel),
@@ -549,10 +563,9 @@ module rqc_top #(
     // Tone synthesis, readout-drive lines
     for (line = 0; line < `RQC_NUM_RO_LINES; line = line + 1) begin : g_ro
       localparam TB = `RQC_NUM_QUBITS + line * `RQC_RO_TONES;
-      localparam RB = line * `RQC_RO_TONES;
 
       rqc_tone_synth #(
-          .TONES    (`RQC_RO_TONES),
+          .TONES    (RO_TONES),
           .TONE_BASE(TB)
       ) u_tone_synth (
           .clk             (clk),
@@ -560,16 +573,16 @@ module rqc_top #(
           .rst_n           (rst_n),
           .core_rst_n      (core_rst_n),
           .sync_clear_pulse(sync_clear_pulse),
-          .tone_pulse_valid(tone_pulse_valid[TB+:`RQC_RO_TONES]),
-          .tone_pulse_pos  (tone_pulse_pos[TB*2+:`RQC_RO_TONES*2]),
-          .tone_pulse_start(tone_pulse_start[TB*11+:`RQC_RO_TONES*11]),
-          .tone_pulse_len  (tone_pulse_len[TB*12+:`RQC_RO_TONES*12]),
-          .tone_pulse_amp  (tone_pulse_amp[TB*16+:`RQC_RO_TONES*16]),
-          .tone_pulse_flat (tone_pulse_flat[TB*12+:`RQC_RO_TONES*12]),
-          .tone_phase_valid(tone_phase_valid[TB+:`RQC_RO_TONES]),
-          .tone_phase_inc  (tone_phase_inc[TB*64+:`RQC_RO_TONES*64]),
-          .tone_freq       (tone_freq[TB*32+:`RQC_RO_TONES*32]),
-          .tone_amp        (tone_amp[TB*16+:`RQC_RO_TONES*16]),
+          .tone_pulse_valid(tone_pulse_valid[TB+:RO_TONES]),
+          .tone_pulse_pos  (tone_pulse_pos[TB*2+:RO_TONES*2]),
+          .tone_pulse_start(tone_pulse_start[TB*11+:RO_TONES*11]),
+          .tone_pulse_len  (tone_pulse_len[TB*12+:RO_TONES*12]),
+          .tone_pulse_amp  (tone_pulse_amp[TB*16+:RO_TONES*16]),
+          .tone_pulse_flat (tone_pulse_flat[TB*12+:RO_TONES*12]),
+          .tone_phase_valid(tone_phase_valid[TB+:RO_TONES]),
+          .tone_phase_inc  (tone_phase_inc[TB*64+:RO_TONES*64]),
+          .tone_freq       (tone_freq[TB*32+:RO_TONES*32]),
+          .tone_amp        (tone_amp[TB*16+:RO_TONES*16]),
           .lmem_req        (lmem_req),
           .lmem_we         (lmem_we),
           .lmem_sel        (lmem_sel),
@@ -578,78 +591,155 @@ module rqc_top #(
           .lmem_rdata      (lmem_rdata_tone[(`RQC_NUM_XY_LINES+line)*128+:128]),
           .dac_data        (dac_ro_data[line*128+:128]),
           .busy            (lane_busy[`RQC_LANE_RO0+line]),
-          .acc_out         (ro_acc[RB*32+:`RQC_RO_TONES*32]),
+          .acc_out         (ro_acc[line*RO_TONES*32+:RO_TONES*32]),
           .cut_pulse       (tone_cut_pulse[`RQC_NUM_XY_LINES+line]),
           .cut_tone        (tone_cut_tone[(`RQC_NUM_XY_LINES+line)*5+:5]),
           .sat_pulse       (tone_sat_pulse[`RQC_NUM_XY_LINES+line])
       );
     end
+
+    // Absent XY lines of a reduced build
+    for (line = XY_LINES; line < `RQC_NUM_XY_LINES; line = line + 1) begin : g_xy_absent
+      assign lmem_rdata_tone[line*128+:128] = 128'd0;
+      assign dac_xy_data[line*128+:128]     = 128'd0;
+      assign lane_busy[`RQC_LANE_XY0+line]  = 1'b0;
+      assign tone_cut_pulse[line]           = 1'b0;
+      assign tone_cut_tone[line*5+:5]       = 5'd0;
+      assign tone_sat_pulse[line]           = 1'b0;
+    end
   endgenerate
 
   // Flux
-  rqc_flux u_flux (
+  rqc_flux #(
+      .CHANNELS(FLUX_CHANNELS)
+  ) u_flux (
       .clk             (clk),
-      .lane_clk        (lane_clk[LANE_FLUX0+:`RQC_NUM_FLUX]),
+      .lane_clk        (lane_clk[LANE_FLUX0+:FLUX_CHANNELS]),
       .rst_n           (rst_n),
       .core_rst_n      (core_rst_n),
-      .flux_pulse_valid(flux_pulse_valid),
-      .flux_pulse_pos  (flux_pulse_pos),
-      .flux_pulse_start(flux_pulse_start),
-      .flux_pulse_len  (flux_pulse_len),
-      .flux_pulse_amp  (flux_pulse_amp),
-      .flux_pulse_flat (flux_pulse_flat),
-      .flux_scale      (flux_scale),
-      .flux_offset     (flux_offset),
+      .flux_pulse_valid(flux_pulse_valid[FLUX_CHANNELS-1:0]),
+      .flux_pulse_pos  (flux_pulse_pos[FLUX_CHANNELS*2-1:0]),
+      .flux_pulse_start(flux_pulse_start[FLUX_CHANNELS*11-1:0]),
+      .flux_pulse_len  (flux_pulse_len[FLUX_CHANNELS*12-1:0]),
+      .flux_pulse_amp  (flux_pulse_amp[FLUX_CHANNELS*16-1:0]),
+      .flux_pulse_flat (flux_pulse_flat[FLUX_CHANNELS*12-1:0]),
+      .flux_scale      (flux_scale[FLUX_CHANNELS*16-1:0]),
+      .flux_offset     (flux_offset[FLUX_CHANNELS*16-1:0]),
       .lmem_req        (lmem_req),
       .lmem_we         (lmem_we),
       .lmem_sel        (lmem_sel),
       .lmem_addr       (lmem_addr),
       .lmem_wdata      (lmem_wdata),
       .lmem_rdata      (lmem_rdata_flux),
-      .dac_flux_data   (dac_flux_data),
-      .busy            (lane_busy[LANE_FLUX0+:`RQC_NUM_FLUX]),
+      .dac_flux_data   (flux_dac_data),
+      .busy            (flux_busy),
       .cut_pulse       (flux_cut_pulse),
       .cut_channel     (flux_cut_channel),
-      .sat_pulse       (flux_sat_pulse)
+      .sat_pulse       (flux_sat)
   );
 
+  // A reduced build drives zero from its absent channels
+  assign dac_flux_data                        = flux_dac_data;
+  assign lane_busy[LANE_FLUX0+:`RQC_NUM_FLUX] = flux_busy;
+  assign flux_sat_pulse                       = flux_sat;
+
+  // Readout tones, the first RO_TONES of each feedline
+  wire [         READOUT_TONES*32-1:0] readout_freq;
+  wire [            READOUT_TONES-1:0] readout_win_valid;
+  wire [          READOUT_TONES*2-1:0] readout_win_pos;
+  wire [         READOUT_TONES*12-1:0] readout_win_len;
+  wire [         READOUT_TONES*10-1:0] readout_win_wstart;
+  wire [            READOUT_TONES-1:0] readout_win_late;
+  wire [            READOUT_TONES-1:0] readout_win_gap;
+  wire [            READOUT_TONES-1:0] readout_win_first;
+  wire [          READOUT_TONES*8-1:0] readout_win_mask;
+  wire [            READOUT_TONES-1:0] readout_win_credit;
+  wire [         READOUT_TONES*16-1:0] readout_disc_cos;
+  wire [         READOUT_TONES*16-1:0] readout_disc_sin;
+  wire [         READOUT_TONES*32-1:0] readout_disc_thr;
+  wire [            READOUT_TONES-1:0] readout_res_valid;
+  wire [            READOUT_TONES-1:0] readout_res_bit;
+  wire [            READOUT_TONES-1:0] readout_res_late;
+  wire [            READOUT_TONES-1:0] readout_res_gap;
+  wire [         READOUT_TONES*32-1:0] readout_res_i;
+  wire [         READOUT_TONES*32-1:0] readout_res_q;
+  wire [READOUT_TONES*`RQC_TIME_W-1:0] readout_res_time;
+  wire [            READOUT_TONES-1:0] readout_res_first;
+  wire [          READOUT_TONES*8-1:0] readout_res_mask;
+  wire [            READOUT_TONES-1:0] readout_res_credit;
+
+  generate
+    for (line = 0; line < `RQC_NUM_ACQ_LINES; line = line + 1) begin : g_readout_tones
+      localparam FULL = line * `RQC_RO_TONES;
+      localparam USED = line * RO_TONES;
+
+      assign readout_freq[USED*32+:RO_TONES*32] = tone_freq[(`RQC_NUM_QUBITS+FULL)*32+:RO_TONES*32];
+      assign readout_win_valid[USED+:RO_TONES] = win_valid[FULL+:RO_TONES];
+      assign readout_win_pos[USED*2+:RO_TONES*2] = win_pos[FULL*2+:RO_TONES*2];
+      assign readout_win_len[USED*12+:RO_TONES*12] = win_len[FULL*12+:RO_TONES*12];
+      assign readout_win_wstart[USED*10+:RO_TONES*10] = win_wstart[FULL*10+:RO_TONES*10];
+      assign readout_win_late[USED+:RO_TONES] = win_late[FULL+:RO_TONES];
+      assign readout_win_gap[USED+:RO_TONES] = win_gap[FULL+:RO_TONES];
+      assign readout_win_first[USED+:RO_TONES] = win_first[FULL+:RO_TONES];
+      assign readout_win_mask[USED*8+:RO_TONES*8] = win_mask[FULL*8+:RO_TONES*8];
+      assign readout_win_credit[USED+:RO_TONES] = win_credit[FULL+:RO_TONES];
+      assign readout_disc_cos[USED*16+:RO_TONES*16] = disc_cos[FULL*16+:RO_TONES*16];
+      assign readout_disc_sin[USED*16+:RO_TONES*16] = disc_sin[FULL*16+:RO_TONES*16];
+      assign readout_disc_thr[USED*32+:RO_TONES*32] = disc_thr[FULL*32+:RO_TONES*32];
+
+      // Absent tones report nothing
+      assign res_valid[FULL+:`RQC_RO_TONES] = readout_res_valid[USED+:RO_TONES];
+      assign res_bit[FULL+:`RQC_RO_TONES] = readout_res_bit[USED+:RO_TONES];
+      assign res_late[FULL+:`RQC_RO_TONES] = readout_res_late[USED+:RO_TONES];
+      assign res_gap[FULL+:`RQC_RO_TONES] = readout_res_gap[USED+:RO_TONES];
+      assign res_i[FULL*32+:`RQC_RO_TONES*32] = readout_res_i[USED*32+:RO_TONES*32];
+      assign res_q[FULL*32+:`RQC_RO_TONES*32] = readout_res_q[USED*32+:RO_TONES*32];
+      assign res_time[FULL*`RQC_TIME_W+:`RQC_RO_TONES*`RQC_TIME_W] = readout_res_time[USED*`RQC_TIME_W+:RO_TONES*`RQC_TIME_W];
+      assign res_first[FULL+:`RQC_RO_TONES] = readout_res_first[USED+:RO_TONES];
+      assign res_mask[FULL*8+:`RQC_RO_TONES*8] = readout_res_mask[USED*8+:RO_TONES*8];
+      assign res_credit[FULL+:`RQC_RO_TONES] = readout_res_credit[USED+:RO_TONES];
+    end
+  endgenerate
+
   // Readout
-  rqc_readout u_readout (
+  rqc_readout #(
+      .TONES(RO_TONES)
+  ) u_readout (
       .lane_clk    (lane_clk[LANE_ACQ0+:`RQC_NUM_ACQ_LINES]),
       .core_rst_n  (core_rst_n),
       .timebase    (timebase),
       .adc_data    (adc_data),
       .ro_acc      (ro_acc),
-      .ro_freq     (tone_freq[`RQC_NUM_QUBITS*32+:`RQC_NUM_QUBITS*32]),
-      .win_valid   (win_valid),
-      .win_pos     (win_pos),
-      .win_len     (win_len),
-      .win_wstart  (win_wstart),
-      .win_late    (win_late),
-      .win_gap     (win_gap),
-      .win_first   (win_first),
-      .win_mask    (win_mask),
-      .win_credit  (win_credit),
+      .ro_freq     (readout_freq),
+      .win_valid   (readout_win_valid),
+      .win_pos     (readout_win_pos),
+      .win_len     (readout_win_len),
+      .win_wstart  (readout_win_wstart),
+      .win_late    (readout_win_late),
+      .win_gap     (readout_win_gap),
+      .win_first   (readout_win_first),
+      .win_mask    (readout_win_mask),
+      .win_credit  (readout_win_credit),
       .marker_valid(marker_valid),
-      .disc_cos    (disc_cos),
-      .disc_sin    (disc_sin),
-      .disc_thr    (disc_thr),
+      .disc_cos    (readout_disc_cos),
+      .disc_sin    (readout_disc_sin),
+      .disc_thr    (readout_disc_thr),
       .lmem_req    (lmem_req),
       .lmem_we     (lmem_we),
       .lmem_sel    (lmem_sel),
       .lmem_addr   (lmem_addr),
       .lmem_wdata  (lmem_wdata),
       .lmem_rdata  (lmem_rdata_readout),
-      .res_valid   (res_valid),
-      .res_bit     (res_bit),
-      .res_late    (res_late),
-      .res_gap     (res_gap),
-      .res_i       (res_i),
-      .res_q       (res_q),
-      .res_time    (res_time),
-      .res_first   (res_first),
-      .res_mask    (res_mask),
-      .res_credit  (res_credit),
+      .res_valid   (readout_res_valid),
+      .res_bit     (readout_res_bit),
+      .res_late    (readout_res_late),
+      .res_gap     (readout_res_gap),
+      .res_i       (readout_res_i),
+      .res_q       (readout_res_q),
+      .res_time    (readout_res_time),
+      .res_first   (readout_res_first),
+      .res_mask    (readout_res_mask),
+      .res_credit  (readout_res_credit),
       .res_marker  (res_marker),
       .busy        (lane_busy[LANE_ACQ0+:`RQC_NUM_ACQ_LINES])
   );
