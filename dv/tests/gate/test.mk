@@ -4,3 +4,20 @@ gate_x_start_TOP := rqc_top
 gate_x_start_FILES := rtl/rqc_top.f $(sort $(wildcard dv/checkers/*.sv))
 gate_x_start_MODULE := test_gate
 gate_x_start_START := x
+
+# The short test for a synthesized netlist, on the RTL at full size and, from
+# unknown values, at the reduced size of make gate-sim-reduced
+GATE_PARAMS := XY_LINES=1 XY_TONES=1 RO_TONES=1 FLUX_CHANNELS=1 QUEUE_DEPTH=4
+
+TESTS += gate_pulses gate_pulses_reduced
+gate_pulses_TOP := rqc_top
+gate_pulses_FILES := rtl/rqc_top.f $(sort $(wildcard dv/checkers/*.sv))
+gate_pulses_MODULE := test_gate_pulses
+gate_pulses_reduced_TOP := rqc_top
+# The commit twin compares every opcode-table entry after a commit, and the
+# test loads only three, so from unknown values the other 253 cannot match.
+gate_pulses_reduced_FILES := rtl/rqc_top.f \
+	$(filter-out %/rqc_commit_formal_twin.sv,$(sort $(wildcard dv/checkers/*.sv)))
+gate_pulses_reduced_MODULE := test_gate_pulses
+gate_pulses_reduced_PARAMS := $(GATE_PARAMS)
+gate_pulses_reduced_START := x
