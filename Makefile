@@ -70,6 +70,7 @@ help:
 	@echo "make synth                synthesize and time the full-size design"
 	@echo "make pnr [UNIT=name]      lay out every unit, or one, and prove it equal"
 	@echo "make gate-sim             run the reset check and the Bell-state test on the synthesized netlist"
+	@echo "make gate-sim-reduced     synthesize the reduced top and run the reset check and the pulse test on it"
 	@echo "tests: $(TESTS)"
 
 # Python environment
@@ -323,6 +324,31 @@ $(eval $(call test_rules,gate_top))
 gate-sim:
 	@test -f $(GATE_NETLIST) || { echo "gate-sim: $(GATE_NETLIST) is missing, run make synth first"; exit 1; }
 	@$(MAKE) --no-print-directory test-gate_top TESTCASE='$(GATE_TESTCASE)'
+
+# make gate-sim-reduced synthesizes rqc_top at the size of GATE_PARAMS
+# (dv/tests/gate/test.mk) without kept units, so logic that drives only absent
+# tones is swept away, and runs the reset check and the short pulse test on
+# that netlist from unknown values.
+GATE_REDUCED_DIR = $(BUILD)/gate/syn
+GATE_REDUCED_TESTCASE ?= outputs_known_after_reset|pulse_flux_window
+gate_reduced_TOP := rqc_top
+gate_reduced_MODULE := test_gate_netlist
+gate_reduced_FILES = $(GATE_SIM_OPTIONS) $(GATE_REDUCED_DIR)/netlist.v $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS)
+gate_reduced_START := x
+gate_reduced_TIMEOUT := 14400
+$(eval $(call test_rules,gate_reduced))
+
+.PHONY: gate-sim-reduced gate-synth-reduced
+
+gate-synth-reduced:
+	@rm -rf $(GATE_REDUCED_DIR)
+	@mkdir -p $(GATE_REDUCED_DIR)
+	@echo "synth rqc_top $(GATE_PARAMS)"
+	@$(call synth_run,rqc_top,rtl/rqc_top.f,$(GATE_PARAMS),$(GATE_REDUCED_DIR),) > $(GATE_REDUCED_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(GATE_REDUCED_DIR)/synth.log; exit 1; }
+
+gate-sim-reduced: gate-synth-reduced
+	@$(MAKE) --no-print-directory test-gate_reduced TESTCASE='$(GATE_REDUCED_TESTCASE)'
 
 tool-versions:
 	@for command in $(TOOL_VERSION_COMMANDS); do \
