@@ -577,6 +577,11 @@ Top level
      - ``top: bell_state``
    * - Active reset with uneven measurement counts on one line
      - ``top: active_reset``
+   * - One XY pulse, one flux pulse and one measurement, with only the words
+       they use loaded, at full size and on the reduced top from unknown
+       values
+     - ``gate_pulses: pulse_flux_window``,
+       ``gate_pulses_reduced: pulse_flux_window``
    * - RUN right after COMMIT, and a core reset and restart during the copy,
        play the new version
      - ``top_review: run_written_during_commit``, ``core_reset_during_commit``
