@@ -329,16 +329,22 @@ gate-sim:
 
 # make gate-sim-reduced synthesizes rqc_top at the size of GATE_PARAMS
 # (dv/tests/gate/test.mk) without kept units, so logic that drives only absent
-# tones is swept away, and runs the reset check and the short pulse test on
-# that netlist from unknown values.
+# tones is swept away. It then runs the reset check and the short pulse test
+# on that netlist, each in a simulation of its own, so that both start from
+# unknown values. They run one after the other because each holds about 8 GB.
 GATE_REDUCED_DIR = $(BUILD)/gate/syn
-GATE_REDUCED_TESTCASE ?= outputs_known_after_reset|pulse_flux_window
-gate_reduced_TOP := rqc_top
-gate_reduced_MODULE := test_gate_netlist
-gate_reduced_FILES = $(GATE_SIM_OPTIONS) $(GATE_REDUCED_DIR)/netlist.v $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS)
-gate_reduced_START := x
-gate_reduced_TIMEOUT := 14400
-$(eval $(call test_rules,gate_reduced))
+GATE_REDUCED_FILES = $(GATE_SIM_OPTIONS) $(GATE_REDUCED_DIR)/netlist.v $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS)
+gate_reduced_reset_TOP := rqc_top
+gate_reduced_reset_MODULE := test_gate
+gate_reduced_reset_FILES = $(GATE_REDUCED_FILES)
+gate_reduced_reset_START := x
+gate_reduced_reset_TIMEOUT := 14400
+gate_reduced_pulses_TOP := rqc_top
+gate_reduced_pulses_MODULE := test_gate_pulses
+gate_reduced_pulses_FILES = $(GATE_REDUCED_FILES)
+gate_reduced_pulses_START := x
+gate_reduced_pulses_TIMEOUT := 14400
+$(foreach test,gate_reduced_reset gate_reduced_pulses,$(eval $(call test_rules,$(test))))
 
 .PHONY: gate-sim-reduced gate-synth-reduced
 
@@ -350,7 +356,8 @@ gate-synth-reduced:
 	  || { tail -20 $(GATE_REDUCED_DIR)/synth.log; exit 1; }
 
 gate-sim-reduced: gate-synth-reduced
-	@$(MAKE) --no-print-directory test-gate_reduced TESTCASE='$(GATE_REDUCED_TESTCASE)'
+	@$(MAKE) --no-print-directory -j1 run-sim-gate_reduced_reset run-sim-gate_reduced_pulses
+	@$(CHECK_RESULTS) $(BUILD)/test/gate_reduced_reset/$(SIM) $(BUILD)/test/gate_reduced_pulses/$(SIM)
 
 tool-versions:
 	@for command in $(TOOL_VERSION_COMMANDS); do \
