@@ -181,13 +181,16 @@ unit testbench as one-off cases, which are not in the suite.
        younger window's record and shot bits go to the closing shot, while
        line order puts it in the next one. Nothing is flagged.
      - High
-     - Open. The timeline should mark each window presented with a marker as
-       queued before or after it, and readout and results should file a
-       marked window under the next shot. A per-report count of markers
-       still pending cannot be formed without that bit.
-     - Shown: older window, marker and younger window at one time are all
-       presented in one cycle. A top-level accumulation test with a
-       measurement at the marker's time is not written
+     - Fixed in the timeline and readout. Each feedline keeps a shot parity
+       bit where its queue releases entries, flipped by every marker, and
+       every window carries the parity of its place in line to its report
+       (``res_shot``), next to the parity of the shot each marker closes
+       (``res_marker_shot``). Results files each report by it. One bit tells
+       only the open shot from the next, so a window must not report before
+       the marker two shots back has passed, which the specification states
+       as a programming rule (Readout).
+     - ``timeline``: test_marker_shot_sweep; ``readout``: marker_shot_sweep.
+       The filing in results is that unit's own test
    * - A 1,024-sample window due 5 cycles after its write is late, is
        released after ``C - 10`` and starts 10 cycles after its own time.
        The next window on that tone, 16 samples after the late window's own
@@ -200,13 +203,48 @@ unit testbench as one-off cases, which are not in the suite.
        before the late window too, so an FMR for it returns the late
        window's bit 0 and late flag instead of its own result.
      - Medium
-     - Open. A muted window reads no weights, so it should not move its
-       tone's gap limit, and a muted result should not report before an
-       older window of its tone. The reference model counts the gap from
-       the queued time and pairs results with windows in queue order, so it
-       shows neither effect.
-     - Shown: the second window is presented with ``win_gap`` set. A
-       readout or top-level test of the order is not written
+     - Fixed. A late window never runs. The gap rule is judged at release on
+       queued times and lengths of every earlier window of the tone, late or
+       not. A muted window completes at the latest of its own end, five
+       cycles after it leaves the arm stage, and the cycle after the previous
+       window of its tone, and results and records carry the queued time.
+     - ``timeline``: test_late_windows_keep_order; ``readout``:
+       late_windows_in_order
+   * - A 4,096-sample window runs on a tone and a 32-sample window 100
+       samples later is gap-muted. The muted result reports at its own end,
+       about 1,000 cycles before the long window's, so the sequence numbers
+       and records of that tone leave window order.
+     - Medium
+     - Fixed. Muted windows wait in a queue per tone behind every older
+       window of the tone, including running ones, and only the oldest
+       reports. An assertion checks that a running window never reports while
+       an older muted one waits.
+     - ``readout``: muted_windows, late_windows_in_order
+   * - In the same case, the gap-muted window also restarted the tone's gap
+       count, so a third window 60 samples after it ran while the long window
+       still read its weights, and the tone's single weight bank and pipeline
+       would lose the long window's result.
+     - High
+     - Fixed. The gap limit of a tone is the largest end of all its earlier
+       windows, and it only grows. Found by reading the RTL; the old RTL was
+       not run on this case.
+     - ``timeline``: test_late_windows_keep_order
+   * - A window far in the future waits in the arm stage, and the next window
+       of its tone, with an earlier time, is late and released one cycle
+       later. It leaves at once, is shown before the older window and
+       reports before it.
+     - Medium
+     - Fixed. A window leaves the arm stage only after every older window of
+       its tones has left.
+     - ``timeline``: test_late_windows_keep_order
+   * - Three muted windows of one tone wait for their ends at once. The third
+       found both muted slots of its tone in use and was lost without a
+       result, so an FMR on its qubit would wait for ever.
+     - High
+     - Limited. Each tone holds four muted windows, and the specification
+       makes more a programming error (Readout). The assertion that every
+       muted window finds room stays bound.
+     - ``readout``: late_windows_in_order (three waiting at once)
    * - Four operations on q0 to q3 at time T, each with a frame turn and a
        pulse, fill the eight arm slots of XY lane 0. A phase update on q0 at
        ``T + 4``, written 50 cycles ahead, finds no room until the group
@@ -241,7 +279,115 @@ unit testbench as one-off cases, which are not in the suite.
        that takes count 1 for the new program's first QSHOT uses the wrong
        cursor.
      - Low
-     - Open. Count only boundaries handed to issue after the RUN, or let a
-       RUN take effect only once issue is idle, and say which in the
-       specification.
-     - Not written
+     - Fixed. Issue counts the entries it holds at the RUN as the previous
+       program's. They play on the old cursor, an old boundary leaves REBASE
+       alone, and the RUN cursor is loaded once they are gone.
+     - ``quantum_issue``: rebase_across_run
+   * - The same program has an operation, a wait and a second QSHOT behind
+       the held boundary in the issue FIFO. After the RUN they were expanded
+       on the new program's cursor, so the old wait shifted every event of
+       the new program and the old QSHOT took count 1.
+     - Medium
+     - Fixed with the row above.
+     - ``quantum_issue``: rebase_across_run
+   * - A late event whose ERR.LATE pulse reaches the CSRs in the cycle of a
+       write that clears ERR.LATE keeps the bit set. The timeline saw the
+       clear a cycle later, after it had passed over the event, so LATE_INFO
+       kept the event from before the clear and the next late event, not
+       this one, replaced it.
+     - Low
+     - Fixed. The timeline registers the late event and decides the capture
+       in the cycle of its ERR.LATE pulse, and ``late_clear`` is no longer
+       registered, so the clear and the event meet in one cycle.
+     - ``host_port``: events_meet_a_clear; ``timeline``:
+       test_late_info_clear_meets_event
+   * - Feedline 0 runs a 4,096-sample window on tone 0 in shot ``s``, then
+       QSHOT, then a 32-sample window on tone 1. The short window reports
+       about 1,000 cycles before marker ``s`` passes, and results, which
+       placed a window by the cycle it reports in, counted it in shot ``s``:
+       its record index, its bit in shot ``s`` (overwriting tone 1's bit of
+       that shot), the excited counts, the histogram and the IQ sums of the
+       snapshot that ends at ``s + 1``.
+     - High
+     - Fixed. Each report carries its shot parity (``res_shot``). Results
+       keeps the open shot's parity per feedline, gives a report of the
+       other parity the next shot's index, keeps the next shot's bits apart
+       until the marker, and sums each window into an IQ bank of its
+       parity, which moves to the closed sums only at its own marker. A
+       window more than one shot ahead is outside a programming rule of the
+       specification (Shot bits).
+     - ``results_stats``: window_ahead_of_marker; ``results``:
+       record_shot_ahead, random_traffic
+   * - Feedline 0 has passed marker 7 with windows of shot 7 summed, and
+       feedline 1 has not. A core reset drops shot 7, but its windows stayed
+       in feedline 0's IQ sums and counted in the next snapshot, next to the
+       rerun's shot 7. If a request's boundary was 8, feedline 0 had already
+       moved its sums, dropped shot included, to the snapshot and did not
+       capture again for the rerun.
+     - High
+     - Fixed for the last shot a feedline closed. The fold copy of its last
+       marker is taken back out of the closed sums in the fourth cycle of
+       the core reset, and a feedline that had captured for a boundary the
+       reset puts back restarts its closed sums from the snapshot less that
+       copy and captures again. The banks of open and next shots restart.
+       Windows of earlier dropped shots of a feedline that led by two or
+       more stay in the IQ sums, and records of dropped shots already in the
+       FIFO stay, as the specification states.
+     - ``results_stats``: core_reset_drops_half_closed_shot,
+       core_reset_keeps_statistics
+   * - Every queue measured its fetch entry and head against the timebase in
+       every cycle, so 48 subtractors of 46 bits switched with the timebase
+       while the queues were empty.
+     - Low
+     - Fixed. Each queue measures against its own copy of the time, which
+       sits behind the storage gate and follows the timebase only while the
+       queue holds or takes an entry. No logic was added to the compare path.
+     - ``formal/rqc_gate_timeline.sby`` (storage) and the queue proof; the
+       bound queue gate checker in every timeline test
+   * - The phase merge's present stage is gated. In a cycle whose decided
+       group holds a passing phase update, ``rst_n`` falls alone. If
+       ``phase_inc`` had no reset, it would take the sum at that edge and
+       keep it behind the shut gate, and the phase accumulators would add it
+       again after the reset.
+     - High if it happened
+     - No fault in the design as written. ``phase_inc`` and ``phase_valid``
+       share one reset (``rst_n`` and the core reset together), and the gate
+       opens during it.
+     - Bound checker ``a_present_held`` in every timeline test, among them
+       ``timeline: test_rst_n_in_traffic``
+   * - A RAM clock gate opens in a select cycle and the cycle after it, from
+       a delayed select that resets to zero. A read in the first ``rst_n``
+       cycle sets the wrapper's read flag at that edge while the delayed
+       select resets, so the gate shuts with the flag set. The output still
+       shows the read word, because the gated macro holds it, but the
+       registers no longer match the ungated design.
+     - Low
+     - Fixed before the gates were written. ``rqc_ram_clock_gate`` opens
+       during ``rst_n`` and its delayed select resets to one, so the edge
+       after a read always passes.
+     - ``make formal``: ``rqc_gate_calib``, ``rqc_gate_host`` (held
+       assertions with ``rst_n`` free after the start); the gate checkers in
+       ``calib_bank`` and ``host_port``
+   * - The host port takes an AXI address in a reset cycle, because a FIFO's
+       registered ready is one from the first reset edge on. The pointers
+       are held in reset, so the address is lost and no response comes.
+     - None
+     - Not a fault. Every ready and valid pin of the port is ANDed with
+       ``rst_n``, so no handshake completes in reset. A push inside the
+       FIFO in reset only writes an entry that nothing reads.
+     - The reset assertion of ``rqc_axi_chk`` in every host port and
+       top-level test; ``host_port``: first_cycle_after_reset,
+       reset_in_mid_burst
+   * - A gate enable built from a request of the same cycle has less time
+       than a data pin, because the gate's clock pin sits ahead of the
+       flops it drives. The cases are the issue lookup request (active table
+       RAM), an AXI valid pin (channel FIFOs) and the EX stall decision
+       (classical stage data).
+     - Timing risk
+     - The loop counter gate uses a registered superset instead of the
+       commit decision, and no enable uses the branch redirect. The three
+       requests above stay, because a registered superset would keep those
+       gates open for most of a busy stretch. Synthesis and the router time
+       the gate enables as clock-gating checks.
+     - Not yet run: ``make pnr UNIT=rqc_calib_bank``, ``rqc_host_port`` and
+       ``rqc_classical`` after the gates

@@ -343,8 +343,9 @@ bits read zero.
      - REBASE
      - RO
      - 0
-     - [47:0] cursor set by the last RUN or shot boundary, [63:48] shot
-       boundaries left since that RUN (modulo 2^16). Kept through core reset.
+     - [47:0] cursor set by the last RUN or by a shot boundary of its
+       program, [63:48] that program's shot boundaries left since the RUN
+       (modulo 2^16). Kept through core reset.
    * - 0x100 + 8n
      - LANE_CNT[n]
      - RO
@@ -369,9 +370,51 @@ still reads as pending once the first copy is done.
 Errors
 ------
 
-ERR bits are sticky and cleared by writing one. An event in the same cycle as
-the write that clears its bit keeps the bit set, and SAT bits behave the same
-way. ``irq`` is high while ``ERR & IRQ_EN`` is non-zero.
+ERR bits are sticky and cleared by writing one. ``irq`` is high while
+``ERR & IRQ_EN`` is non-zero, and it changes in the same cycle as ERR.
+
+When an event reaches ERR in the same cycle as the write that clears its
+bit, the event wins. The rule holds for every ERR bit and every SAT bit, and
+its outcome in that cycle is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register or port
+     - Outcome
+   * - ERR bit of the event
+     - Stays set. Other bits named in the write are cleared.
+   * - SAT bit of the event (write to SAT)
+     - Stays set. ERR.SAT is set by the event as well.
+   * - LATE_INFO (write of one to ERR.LATE)
+     - Holds the event's lane and time, because this event is the first late
+       event since the clear. A later late event does not replace it.
+   * - ERR_INFO
+     - Takes the event's report. Writes to ERR never change ERR_INFO.
+   * - ``irq``
+     - Stays high, with no low cycle, if the event's bit is enabled in IRQ_EN.
+
+An event that reaches ERR one cycle before the write is cleared with the
+others (LATE_INFO then keeps its old value until the next late event), and
+one that reaches it in the cycle after sets the bit again, with ``irq`` low
+for that one cycle. When several late events reach ERR in one cycle,
+LATE_INFO takes the lowest lane.
+
+ERR_INFO takes one report a cycle. A lane event (UNRESOLVED, REPLACED,
+WINDOW_GAP or CUT) reaches ERR and ERR_INFO in the third cycle after it
+leaves its arm stage, which is cycle ``C - 7`` for an event on time, and
+DUP_QUBIT reaches them in the cycle after issue drops the operation. When
+reports meet in one cycle, ERR_INFO takes the first of these:
+
+1. UNRESOLVED, REPLACED or WINDOW_GAP, from the lowest lane, and within that
+   lane an unresolved event before a replaced pulse before a gap. The qubit
+   is the condition qubit (the first unresolved own qubit for an own-qubit
+   condition), the qubit of the lowest replaced tone, or the qubit of the
+   lowest gap-muted readout tone.
+2. DUP_QUBIT, with the lowest qubit the two operations share and lane 0.
+3. CUT on a tone line, for the lowest tone that cut, with its lane and qubit.
+4. CUT on a flux channel, for the lowest channel, with lane ``6 + c`` and
+   qubit ``c``.
 
 .. list-table::
    :header-rows: 1
@@ -425,8 +468,8 @@ way. ``irq`` is high while ``ERR & IRQ_EN`` is non-zero.
        drained: SLVERR, no write
    * - 12
      - WINDOW_GAP
-     - Window on a readout tone starting less than 16 samples after the end
-       of the previous window on that tone: muted, result flagged
+     - Window on a readout tone queued to start less than 16 samples after
+       the end of an earlier window on that tone: muted, result flagged
    * - 13
      - SYNC_DONE
      - An armed SYNC loaded the timebase
@@ -791,20 +834,24 @@ its line finds no room in time and is late. A program must keep such events
 apart, for example by placing them at least three cycles (12 samples) after a
 full group. An event is late when it is released after cycle ``C - 12``,
 or when its time is earlier than the time of the event released before it on
-the same queue. A late pulse or phase update is muted and never emitted; a
-late window runs muted and still produces a result flagged late. A late
-window released before cycle ``C - 10`` starts at its own time. One released
-in cycle ``R`` at or after ``C - 10`` leaves the arm stage in cycle ``R + 1``
-and starts at its own lane position in cycle ``R + 11`` instead of ``C``.
-Either way it runs for its length, and its result and record carry the time
-at which it started. Shot markers are never late. Each late event increments the lane's late count and sets
+the same queue. A late pulse or phase update is muted and never emitted. A
+late window never runs: it takes no samples and still produces a result
+flagged late, at the cycle given under Readout, and its result and record
+carry its queued time. Shot markers are never late. Each late event increments the lane's late count and sets
 ERR.LATE; the first captures LATE_INFO. Whether an event is late depends only
 on the queue contents and the timebase, never on the power state. The queues
 are clock-gated while they hold nothing, and a queue that is not full still
 accepts an event in every cycle, gated or not.
 
 All arm-stage entries whose cycle is ``C`` leave together in cycle
-``C - 10``. There each condition is decided: the event passes if it is not
+``C - 10``. An entry released later than that leaves in the cycle after its
+release. A window never leaves before an older window of its queue that
+shares one of its tones: it leaves at the earliest in the cycle after that
+window leaves. A window released in cycle ``R`` therefore leaves in cycle
+``L = max(C - 10, R + 1, L' + 1)``, where ``L'`` is the latest leaving cycle
+of the older windows of its tones that are still in the arm stage in cycle
+``R``. A window that leaves after ``C - 10`` is always late or muted by the
+window gap, so it never runs. There each condition is decided: the event passes if it is not
 conditional, or if the named qubit's result register holds the expected
 sequence number and its bit equals the polarity. If the result register does
 not yet hold the expected sequence number the event is muted as unresolved,
@@ -919,17 +966,46 @@ At the end the discriminator forms ``R = (I cos - Q sin) >>> 15`` with the
 tone's active rotation ``cos`` and ``sin`` (signed 16-bit) and the bit is
 ``R > thr`` with the tone's signed 32-bit threshold. The result register of
 qubit ``q`` takes the bit, the late and gap flags and the incremented sequence
-number. A muted window (late or closer than the window gap) still completes at
-its end, with ``I = Q = 0``, bit 0 and its flag set.
+number.
 
-Weights are kept in one single-port bank per tone. Windows on a tone must
-start at least 16 samples after the previous window on that tone ends, or the
-later one is muted and ERR.WINDOW_GAP is set. Two windows on one tone that
-are due in the same cycle reach the lane one after the other, in queue order,
-so the later one starts a cycle late, is muted by the gap rule and completes
-one cycle after the earlier one if both have the same length. Results and
-records therefore stay in window order and each window steps the sequence
-number once.
+Weights are kept in one single-port bank per tone, so windows on a tone must
+not overlap. A window at time ``T`` is muted by the window gap on tone ``t``
+(gap flag, ERR.WINDOW_GAP) when ``T`` is less than ``T' + N' + 16`` for any
+earlier window on that tone, in queue order, with time ``T'`` and length
+``N'``. Every earlier window counts, whether it ran, was muted by the gap or
+was late, so whether a window is muted by the gap depends only on the queued
+times and lengths, never on lateness. Either reset and an honoured SYNC clear
+the earlier windows. For example, after a 4,096-sample window at ``T``, a
+32-sample window at ``T + 100`` is muted, and so is a window at
+``T + 4,100``, while one at ``T + 4,112`` runs.
+
+A window runs only if it is neither late nor muted by the gap. Its result is
+seen in the result register from cycle ``W + 10``. A muted window (late, gap
+or both) takes no samples and completes with ``I = Q = 0``, bit 0 and its
+flags set. It is seen in the result register from cycle
+
+``max(W + 10, L + 5, P + 1)``,
+
+where ``W`` is the cycle of its last sample by its queued time and length,
+``L`` is the cycle it leaves the arm stage (Timeline), and ``P`` is the cycle
+from which the previous window of its tone, in queue order, is seen. So a
+muted window completes at its own end if it can, a window whose end has
+passed completes five cycles after it leaves the arm stage, and no window
+completes before an earlier window of its tone. Results, sequence numbers
+and records stay in window order on every tone, and each window steps the
+sequence number once. For example, if a 1,024-sample window at time 4,000
+is followed in its queue by a 32-sample window at time 1,000 on the same
+tone, the second one is late and muted, and it completes one cycle after the
+first (seen from cycle 1,266, the first from 1,265).
+
+A tone holds at most four muted windows between the cycle after they leave
+the arm stage and the cycle before they are seen. A program that keeps more
+waiting on one tone, which takes five or more gap-muted or late windows
+queued inside the span of one earlier window of that tone, gets undefined
+results. A window must also not complete before the marker that closes the
+shot two before its own has passed on its feedline (for example, two QSHOTs
+and then a short window on another tone, all inside the span of a
+4,096-sample window), or the shot it is counted in is undefined.
 
 Results, records and credits
 ----------------------------
@@ -992,7 +1068,9 @@ order.
    * - [82]
      - Feedline
    * - [126:96]
-     - Shot index: the feedline shot the window belongs to (see Shot bits)
+     - Shot index: the feedline shot the window belongs to by line order (see
+       Shot bits), also when the window reports before the marker that closes
+       the shot before it
    * - [127]
      - Valid (set in every record)
 
@@ -1001,7 +1079,12 @@ the credit returns when the host pops the record. A window written with no
 credit left still runs, but its record is dropped, counted in RECORD_DROPS
 when the window reports, and reported as RECORD_DROP. At the end of a core reset the free credit count is set to the
 FIFO's free entries, and records of windows cancelled by the reset are never
-written.
+written. A record reaches the FIFO two cycles after its window reports at the
+earliest, one record a cycle, and records that have not reached it when the
+core reset starts are not written either. Records already in the FIFO stay,
+including those of shots that the reset drops (see Shot bits). Their shot
+index is at least the SHOT_COUNT read after the reset, and they come before
+every record written after it.
 
 Accumulation
 ------------
@@ -1021,11 +1104,20 @@ Shots are numbered from zero after ``rst_n`` in the order they close, so shot
 ``s`` is the one that makes ``SHOT_COUNT`` step from ``s`` to ``s + 1``. A
 window belongs to one shot of its feedline, the one that line order gives: a
 window queued before a marker on its acquisition queue belongs to the shot that
-marker closes. The record's shot index, the shot bits, the excited counts, the
-histogram and the IQ sums all use that shot. A marker passes no earlier than
-the cycle in which the last window queued before it reports, so a window can
-report in the cycle of the marker that closes its shot, and a window that
-reports after its feedline's marker belongs to a later shot.
+marker closes, and a window queued after it to a later shot. The record's shot
+index, the shot bits, the excited counts, the histogram and the IQ sums all
+use that shot, whatever the order in which windows and markers report. A
+marker passes no earlier than the cycle in which the last window queued before
+it reports, so a window can report in the cycle of the marker that closes its
+shot. A window of the next shot can report before that marker, or in its
+cycle, for example a short window queued after the marker while a longer one
+queued before it still runs.
+
+A program must keep every window from reporting before the cycle after the
+one in which the marker two shots before its own passes. For example, a
+window of shot ``s + 2`` must not report while a 4,096-sample window of shot
+``s`` still holds back marker ``s``. The shot such a window counts in is
+undefined.
 
 Each feedline keeps, per tone, the bit of the last window of that tone in the
 shot, or 0 if there is none. When the marker passes, these eight bits are the
@@ -1037,6 +1129,8 @@ steps.
 For example, if tone 2 of feedline 0 reports bit 1, then bit 0 in the cycle of
 the feedline's marker, and again bit 1 in the next cycle, the shot that marker
 closes has bit 0 for qubit 2, and the third window counts in the next shot.
+If instead the third window was queued after the marker but reported before
+it, the closing shot still has bit 0 and the next shot bit 1.
 
 Bit ``k`` of the bin number is the shot bit of qubit ``SEL[k]`` for ``k`` below
 ``COUNT``, and 0 otherwise. A COUNT above 10 acts as 10. For example, with
@@ -1052,9 +1146,10 @@ IQ sums
 Each readout tone (qubit ``q``) sums the ``I`` and ``Q`` of its windows,
 sign-extended to 64 bits, and counts them. Windows that report with the late or
 gap flag are left out. A window belongs to the snapshot that holds its shot,
-lost or not, so a window that reports in the cycle of the marker of the
-snapshot's last shot is in the snapshot, and one that reports after it is in
-the next.
+lost or not, whenever it reports. So a window of the snapshot's last shot that
+reports in the cycle of that shot's marker is in the snapshot, and a window of
+the first shot after the boundary is in the next snapshot, even if it
+reported before the boundary marker passed.
 
 Snapshots
 ~~~~~~~~~
@@ -1105,9 +1200,19 @@ the I and Q sums wrap modulo 2^64.
 the block then clears both histogram copies in 512 cycles. Shots that close
 meanwhile wait and are counted afterwards, within the 16-shot limit above. A
 core reset keeps the statistics, the snapshot, HIST_CFG and a snapshot in
-progress with its boundary. It drops each feedline's open shot and a shot that
-only one feedline has closed, as for SHOT_COUNT. Windows of those shots that
-have already been summed stay in the IQ sums.
+progress with its boundary. It drops each feedline's open shot, windows that
+reported ahead for the shot after it, and the shots that only one feedline has
+closed, as for SHOT_COUNT. A dropped shot counts nowhere: not in the shot bits,
+the excited counts, the histogram, COUNTED or LOST, or the IQ sums. Its shot
+number is used again by the shot that closes next, which is counted as usual.
+For example, if feedline 0 has passed marker 7 and feedline 1 has not, a core
+reset drops shot 7, and a snapshot with boundary 8 taken after the program
+reruns holds the rerun's shot 7 and nothing of the dropped one.
+
+The IQ sums can take back only the last shot that a feedline closed. If one
+feedline had closed two or more shots that the other had not, the windows of
+all but its last one stay in the IQ sums and count in the next snapshot to
+complete.
 
 .. list-table::
    :header-rows: 1
@@ -1170,6 +1275,18 @@ the cycle of an update returns either value. Before issue leaves a boundary,
 it stalls while fewer credits are free than RECORD_CFG asks, and while a
 commit is pending it stalls until the block's timeline is drained, the commit
 copy runs and the version steps.
+
+A RUN can take effect while issue still holds quantum entries of the previous
+program, for example a boundary waiting for record credits after that program
+halted, with more entries behind it. Those entries are expanded first, in
+order, on the previous program's cursor, and such a boundary still waits for
+credits and any pending commit and still re-bases that old cursor. It leaves
+REBASE unchanged, so after a RUN REBASE shows only the new program's
+boundaries (count 1 for its first QSHOT). Issue loads the cursor with
+CURSOR_START only when the last old entry and boundary have left, and the new
+program's entries wait in the FIFO until then. Their times are counted from
+CURSOR_START whatever the wait was, so a long wait can make them late. A host
+that wants no such wait starts the next program only after DRAINED is set.
 
 A commit copies the shadow calibration to the active copy: the registers at
 once and the opcode table one entry a cycle, then the version increments.

@@ -19,8 +19,9 @@ Lane datapaths run on gated clocks from the power manager, ``lane_clk[n]``
 for lane ``n``. The clock gate passes the rising edge that ends cycle ``c`` when
 the lane enable is high in cycle ``c``, so a request presented in cycle ``c``
 must raise the enable in that cycle. Phase accumulators and the units
-outside the lanes run on ``clk``. The timeline and the power manager also gate
-their own large register arrays, as the power manager section describes.
+outside the lanes run on ``clk``. The timeline, the power manager, the
+calibration bank, the host port and the classical pipeline also gate their
+own large register groups, as the power manager section describes.
 ``test_mode`` opens every gate.
 
 Register bus
@@ -138,8 +139,8 @@ RUN without STOP or CORE_RESET while the core is not RUNNING, and
 ``stop_pulse`` only for a STOP without RUN while it is RUNNING.
 ``commit_pending`` falls in the cycle after ``commit_done_pulse`` unless
 COMMIT was written during the copy, and ``sync_arm`` falls in the cycle after
-``sync_done_pulse``. ``late_clear`` is high for one cycle after a write of one
-to ERR.LATE. ``commit_done_pulse`` and ``sync_done_pulse`` also set
+``sync_done_pulse``. ``late_clear`` is high in the cycle of a write of one to
+ERR.LATE, not registered, so it meets the ERR.LATE pulse of the same cycle. ``commit_done_pulse`` and ``sync_done_pulse`` also set
 ERR.COMMIT_DONE and ERR.SYNC_DONE, and any ``sat_set`` bit sets ERR.SAT.
 
 The AXI engines check program accesses against a registered running flag,
@@ -214,8 +215,8 @@ state is core-side, so it resets on either reset.
 
    * - Group
      - Signals
-   * - Resets
-     - ``rst_n``, ``core_rst_n``
+   * - Resets and test
+     - ``rst_n``, ``core_rst_n``, ``test_mode``
    * - Control
      - in ``run_pulse``, ``stop_pulse``, ``start_pc[13:0]``; out
        ``core_state[1:0]``, ``halt_pc[13:0]``, ``halt_cause[3:0]``,
@@ -357,8 +358,15 @@ or ``issue_idle`` is high, or an operation already looked up would play
 under the new version.
 
 ``run_pulse`` must be high only in the cycle a RUN takes effect (core not
-RUNNING, no STOP or CORE_RESET in the same write), because issue loads the
-cursor with ``timebase + 192`` on every pulse.
+RUNNING, no STOP or CORE_RESET in the same write), because issue captures
+``timebase + 192`` in CURSOR_START on every pulse. At the pulse issue counts
+the entries still in the FIFO, plus one that the pipeline has offered since an
+earlier cycle, as the previous program's, and marks a boundary in progress as old. The old
+entries dispatch on the old cursor, an old boundary leaves REBASE alone, and
+the new program's head waits until the count is zero and no boundary is in
+progress. Then CURSOR_START is copied into the cursor, and ``issue_idle`` stays
+low until that copy is done. With nothing left over this takes one cycle after
+the pulse, well before the pipeline's first entry arrives.
 
 A layer of one mask write and a bundle of four single-step operations takes
 six cycles at dispatch and four at expansion, so layers are sustained every
@@ -405,8 +413,10 @@ manager).
        ``win_len[16*12]`` (length minus one, at least 31),
        ``win_wstart[16*10]``, ``win_late[16]``, ``win_gap[16]``,
        ``win_first[16]`` (lowest tone of its window event),
-       ``win_mask[16*8]`` (the event's tone mask), ``win_credit[16]``; per
-       feedline ``marker_valid[2]``
+       ``win_mask[16*8]`` (the event's tone mask), ``win_credit[16]``,
+       ``win_shot[16]``, ``win_time[16*48]`` (queued time),
+       ``win_delay[16*11]`` (cycles after ``C - 8`` at which the window is
+       shown, saturated at 2,047); per feedline ``marker_valid[2]``
    * - Power and status
      - out ``lane_wake[24]``, ``lane_start[24]``, ``timeline_empty``,
        ``late_info[52:0]``; in ``late_clear``
@@ -453,14 +463,23 @@ release decision (arm-stage room, head valid) only picks between two
 registered measures. Nothing was added to the latency: an entry written in
 cycle ``W`` can still be released in ``W + 3``.
 
+Each queue measures against its own copy of ``now``, which takes the
+timebase's next value in every cycle in which the queue holds or takes an
+entry. While the queue is empty the copy, the fetch register and the head
+stand still, so the two subtractors do not switch with the timebase. A
+cycle with a fetch entry or a head always follows a cycle in which the queue
+held an entry, so the copy is current whenever a measure is used. The copy
+also takes the timebase's fan-out to 24 queues off the compare path, which
+now starts at a register next to its subtractors.
+
 Arm stage and decision
 ~~~~~~~~~~~~~~~~~~~~~~
 
 An arm slot counts down to its event's entry cycle ``C - 10``. An event
 released at ``C - 11`` or earlier leaves exactly at ``C - 10``. A late window
 released at ``C - 10`` or later has missed that cycle and leaves in the cycle
-after its release, so it runs from the cycle in which it reaches the lane and
-its result carries that time.
+after its release, unless an older window of its tone is still in a slot.
+It never runs, and the readout reports it muted with its queued time.
 
 In the entry cycle each condition is decided against ``result_reg`` as the
 interface specification says. A condition on each tone's own qubit is decided
@@ -478,17 +497,32 @@ Windows and markers
 ~~~~~~~~~~~~~~~~~~~
 
 A feedline shows at most one window per readout tone and one marker per
-cycle. A due window whose tone is taken by an older due window in the same
-cycle waits in its slot and leaves one cycle later, where the gap rule mutes
-it. A marker leaves in the first cycle, at or after its entry cycle, in which
-every older event of its queue has left or leaves with it. Windows presented
-in the same cycle as a marker belong to the shot that the marker closes.
+cycle. A due window waits in its slot while an older window that shares a
+tone is still in the arm stage, and leaves one cycle after it, so a window
+never overtakes an older one of its tone however late it is. A window that is
+held this way is always late or muted by the gap rule. A marker leaves in the
+first cycle, at or after its entry cycle, in which every older event of its
+queue has left or leaves with it.
 
-Each readout tone remembers the first sample at which its next window may
-start: a window of ``N`` samples starting at sample ``S`` sets it to
-``S + N + 16``. Every window that reaches the lane sets it, muted or not,
-because a muted window still runs to its end. A window starting before that
-sample is presented with ``win_gap`` set and raises WINDOW_GAP.
+The gap rule and the shot parity are decided where the queue releases an
+entry (``rqc_window_release``), because that is the one place that sees the
+windows in line order with their full queued times. Each readout tone keeps
+the first free sample, the largest ``T + N + 16`` of all its windows so far,
+as a 48-bit register, and a window whose time is below it gets its tone's gap
+bit. Either reset and an honoured SYNC clear it. Each feedline keeps one shot
+parity bit, flipped by every marker released, and a window takes the parity
+in force when it is released. The gap bits, the parity and the queued cycle
+travel with the window in its arm slot, which is 78 bits wide on the
+acquisition lanes instead of 51.
+
+The merge stage presents ``win_shot`` and ``win_time`` and the number of
+cycles the window comes after ``C - 8``, ``win_delay``, which the readout
+needs to report a muted window at its own end.
+
+``win_shot`` is the parity of the shot a window belongs to by line order:
+windows queued before a marker carry the marker's parity, windows queued
+after it the other one, whichever of them reaches the lane first. Shot 0 of a
+feedline, counted from either reset, has parity 0.
 
 Status
 ~~~~~~
@@ -502,8 +536,11 @@ cycle after the last lane inputs were presented.
 
 ``late_info`` holds ``{lane, time}`` of the first late event after the last
 ``late_clear`` pulse or ``rst_n``. The host port pulses ``late_clear`` when
-software writes one to ERR.LATE. A late event in the same cycle is captured.
-When several lanes have late events in one cycle, the lowest lane wins.
+software writes one to ERR.LATE. The event is registered first and the
+capture is decided in the cycle of its ERR.LATE pulse, so a ``late_clear`` in
+that cycle re-arms the capture for this event, as the clear leaves the ERR
+bit set. ``late_info`` changes in the cycle after the pulse, together with
+ERR. When several lanes have late events in one cycle, the lowest lane wins.
 
 ``err_info`` reports the lowest lane with an event in the cycle, and in that
 lane an unresolved event before a replaced pulse before a gap. Its qubit is
@@ -637,6 +674,13 @@ meets the running pulse's next read in the same bank. Each bank keeps its last
 three words (RAM output and two hold registers, with their addresses), which
 covers a new pulse's first word being followed by the cut pulse's last read
 and the next pulse's first read before its second cycle plays.
+
+A bank is selected only for the host or for a word that a live position
+takes in the select stage, one cycle after a registered read and two after
+an event-cycle read. The registered read that brings a pulse's last word
+comes in the cycle after the last plan, when ``play_active_reg`` may already
+be low, so a select rule tied to the pulse state is too narrow. The bound
+checker follows every read to the select stage instead.
 
 The reads cannot keep up with pulses that start in consecutive cycles on one
 tone (six- and two-sample pulses in turn need 2.5 words a cycle), so a pulse
@@ -777,10 +821,16 @@ its weight select ``80 + 8l + t`` at any size.
      - Accumulators
    * - ``res_time[16*48]``, ``res_first[16]``, ``res_mask[16*8]``,
        ``res_credit[16]``
-     - Window time and the descriptor passed from the timeline
+     - Queued window time and the descriptor passed from the timeline
+   * - ``res_shot[16]``
+     - Shot parity of the window, as ``win_shot``
    * - ``res_marker[2]``
      - A feedline's shot marker, after the results of every window that
        entered before it
+   * - ``res_marker_shot[2]``
+     - With ``res_marker``, the parity of the shot the marker closes. A result
+       in the same cycle with the same parity belongs to that shot, one with
+       the other parity to the next
    * - ``busy[2]``
      - A window active or data in the pipeline
 
@@ -793,15 +843,18 @@ is an ADC cycle of the window and ``j = c - S``:
    * - Cycle
      - Step
    * - ``E``, ``E + 1``
-     - Frequency taken, then the look-ahead step ``(20 + k) f`` of sample ``k``
+     - Frequency taken, then the look-ahead step ``(24 + k) f`` of sample ``k``
    * - ``S - 4 + j``
      - Read weight word ``((m0 - p0) >> 2) + j`` (``p0`` the start position),
        up to ``W - 3``. Words past 255 repeat weight 1,023
-   * - ``c - 5``
-     - Phase ``acc + (20 + k) f`` for sample ``k``, which is the phase of
+   * - ``c - 6``
+     - Phase ``acc + (24 + k) f`` for sample ``k``, which is the phase of
        cycle ``c`` because the accumulator advances by ``4 f`` a cycle
-   * - ``c - 4`` to ``c - 2``
+   * - ``c - 5`` to ``c - 3``
      - Sine and cosine
+   * - ``c - 2``
+     - Sine and cosine registered, zero outside the window, and the sine
+       negated
    * - ``c - 1``
      - Kernel sums, rounded
    * - ``c``
@@ -826,21 +879,24 @@ slack they reach is in Synthesis and layout, under Measured results.
 
 - The kernel takes two cycles, the sums of the weight and trig products in
   ``c - 1`` and the window mask in ``c``. The extra cycle sits in the lead
-  from capture to the first ADC cycle, so the phase is formed at ``c - 5``
-  and the weights are read from ``S - 4``. The last sample still meets its
-  kernel in ``W``.
-- The sine term of ``k_Q`` is summed with the sine inverted and ``w_I`` added,
-  because ``w (~s) + w = -w s``. The rotation in the discriminator does the
-  same with ``Q``. Synthesis built the difference as the slower of the two
-  paths and the sum as one adder tree.
+  from capture to the first ADC cycle, and the weights are read from
+  ``S - 4``. The last sample still meets its kernel in ``W``.
+- The sine and cosine are registered once more in ``c - 2``, gated to zero
+  outside the window, so the sum token, which fans out to all four samples of
+  a tone, no longer drives the kernel-sum multipliers. The phase is formed a
+  cycle earlier for it, at ``c - 6``.
+- The same register holds the negated sine, so ``k_Q`` is a sum of two
+  products like ``k_I``, with no third operand. The rotation in the
+  discriminator sums ``Q`` with the sine inverted and adds ``Q``, because
+  ``Q (~s) + Q = -Q s``.
 - The discriminator takes the rotation and threshold into registers with its
   operands in ``W + 6``, instead of multiplying the calibration ports
   directly, which arrive a quarter of the period late.
 - The feedline registers the timebase and subtracts ``J + 7`` cycles instead
   of ``J + 8`` to get the window time. The lane clock runs from a window's
   capture to its report, so the register always holds the previous cycle.
-- Muted slots keep a registered flag for a zero count, so the report choice
-  does not wait for an 11-bit compare.
+- Muted windows keep a registered flag for a zero count, so the report
+  choice does not wait for an 11-bit compare.
 - The report horizon registers each tone's window length as it arrives and
   finds the longest in a balanced tree a cycle later. The horizon then counts
   from a lead of 14 instead of 15, and markers wait one more register stage,
@@ -878,8 +934,8 @@ Every multiplier sees zero operands outside the cycle that uses it:
      - Held at zero by
    * - Kernel sums
      - weights, sine and cosine
-     - the weight registers, which load zero outside the kernel-sum cycles,
-       and gates on the trig values
+     - the weight registers and the registered sine and cosine, which load
+       zero outside the kernel-sum cycles
    * - ADC products
      - kernel, ADC sample
      - the kernel registers, which load zero outside the window, and gates on
@@ -888,7 +944,7 @@ Every multiplier sees zero operands outside the cycle that uses it:
      - ``I``, ``Q``, rotation
      - gates on the registered operands outside the rotate cycle
 
-The step multiply ``(20 + k) f`` is by a constant and runs once per window.
+The step multiply ``(24 + k) f`` is by a constant and runs once per window.
 
 The unit has no free-running clock input, so every register and weight RAM
 is behind a lane clock gate and an idle feedline clocks nothing.
@@ -896,20 +952,31 @@ is behind a lane clock gate and an idle feedline clocks nothing.
 Results and markers
 ~~~~~~~~~~~~~~~~~~~
 
-Muted windows wait in two slots per tone (``MUTED_DEPTH``) and report at their
-own ``W + 9`` with ``I = Q = 0`` and bit 0. A muted result that meets another
-result of its tone in the same cycle waits for the next free cycle, and an
-assertion flags a muted window that finds both slots of its tone in use.
+Muted windows take no samples. Each tone keeps them in a queue of four
+(``MUTED_DEPTH``) with their descriptor, shot parity and queued time, and
+reports them with ``I = Q = 0`` and bit 0. A window shown in cycle ``E`` with
+``win_delay`` ``d`` and ``J`` ADC cycles after its first gets a count of
+``max(15 + J - d, 0)``, so it is due in its own ``W + 8`` if that is still
+ahead and in ``E + 1`` otherwise. It also counts the running windows of its
+tone still ahead of it, and each result of the tone's pipeline takes one
+off. Only the oldest muted window may report, once it is due and nothing is
+ahead of it, and it reports in the next cycle. Results of a tone therefore
+leave in window order, a running window always at its own ``W + 9``. The
+window gap keeps every running window at least three cycles clear of the
+muted windows before it, and assertions check that a muted window always
+finds room and never holds up a running one.
 
-Each feedline keeps the latest report cycle of all windows presented so far.
+Each feedline keeps the latest report cycle of all windows presented so far,
+counting a muted window that came late by its count instead of its length.
 A marker presented in cycle ``E`` leaves one cycle after the report cycle of
 every window presented in ``E`` or earlier, and after any waiting muted
-result. Markers that leave together share one of four pending groups
+result. ``res_marker_shot`` comes from a parity bit that the feedline flips
+after each marker, because markers leave in line order. Markers that leave together share one of four pending groups
 (``MARKER_DEPTH``). When all four are in use a new marker joins the youngest
 group, which only makes it later.
 
 ``busy`` is registered: it is high in every cycle that follows a cycle with a
-window, marker, muted slot, pipeline stage or result register in use, or with
+window, marker, muted window, pipeline stage or result register in use, or with
 a window or marker presented. Host read data is registered per feedline in
 the second cycle after the request, and ``lmem_rdata`` is the OR of the
 feedline registers.
@@ -969,7 +1036,7 @@ A record is built in the cycle a tone with ``res_first`` and ``res_credit``
 reports. Its bits are the ``res_bit`` of every tone of ``res_mask`` that
 reports in that cycle, and its late and gap flags are the OR of theirs. The
 shot index is the number of markers the feedline has passed before that
-cycle. The built records are registered, and in the next cycle those of one
+cycle, plus one for a report of the next shot. The built records are registered, and in the next cycle those of one
 cycle are staged in ascending tone order, up to sixteen at once. They drain
 into the FIFO one a cycle. The staging holds 32 records, because every staged
 record holds a credit and there are only 32. The version is added as a record
@@ -1017,7 +1084,10 @@ behind them takes extra cycles instead.
      - Reports are registered, the upper half takes the carry a cycle later,
        and the one-step carry uses prefix terms rather than a ripple
    * - Captures and settles into the IQ sums
-     - Two cycles for a capture and one for a settle, from registers
+     - Four cycles, from registers, so the fold of the capture marker is in
+   * - Folds into the closed sums
+     - The bank goes to a fold copy first, and the closed sums add the copy
+       from registers, with the upper half taking the carry a cycle later
    * - Host reads of the record FIFO
      - The head record is read out ahead, in the cycle after a pop or after a
        write into an empty FIFO, so a host read of ``RECORD_LO`` or
@@ -1027,39 +1097,57 @@ Statistics
 ~~~~~~~~~~
 
 Three submodules keep the statistics. ``rqc_shot_stats`` keeps each
-feedline's open-shot bits. In a marker's cycle it takes that cycle's reports
-into the bits as well, because those windows belong to the shot the marker
-closes, and queues the bits in the next cycle into its ``rqc_shot_fifo`` (16
-shots, then a 16-bit count of lost ones behind them). When both queues have a
-head it pairs them into stage S, where the excited counters step and the bin
-is formed from HIST_CFG. ``rqc_histogram`` counts the bins. ``rqc_iq_sums``
-registers each report and sums it in two ``rqc_iq_acc`` per tone, which add
-into the lower 32 bits and let the upper half take the carry a cycle later.
-Each holds a live set that counts and a snapshot set that the host reads, and
-nothing in them changes in a cycle without a report, a marker or a shot in the
-pipeline.
+feedline's bits of its open shot and of the shot after it. A report whose
+``res_shot`` parity differs from the open shot's belongs to the next shot
+(``res_ahead``). In a marker's cycle the open shot takes that cycle's reports
+of its own parity, the bits are queued in the next cycle into its
+``rqc_shot_fifo`` (16 shots, then a 16-bit count of lost ones behind them),
+and the next shot's bits, with that cycle's reports of the other parity,
+become the open ones. When both queues have a head it pairs them into stage
+S, where the excited counters step and the bin is formed from HIST_CFG.
+``rqc_histogram`` counts the bins. Nothing in them changes in a cycle without
+a report, a marker or a shot in the pipeline.
 
-We only see a window's shot through the cycle it reports in. A window that
-reports before its feedline's next marker, or in the marker's cycle, is taken
-to be queued before that marker. This is exact as long as no window queued
-after a marker reports before the marker or with it, which the readout does
-not yet ensure (see the README's known issues).
+We keep the open shot's parity per feedline in ``rqc_results``
+(``open_parity_reg``), reset by either reset because the timeline restarts
+its parity with the core reset. The readout guarantees that a report belongs
+to the open shot or the next one. The record takes the line count, or the
+line count plus one (``next_shot``, from the register), as its shot index.
 
-The IQ sums take a capture two cycles after its cycle, once the reports of the
-capture cycle have been added, and restart with the report of the following
-cycle. Two cycles after every marker they also copy the live sums and window
-counts into a marker copy, so the copy always holds the interval up to the
-feedline's last marker. A drained boundary (below) raises ``settle`` on both
-feedlines. One cycle later each tone moves its marker copy to the snapshot and
-subtracts it from the live sums, in the same two halves as an add, which
-leaves the windows since the last marker for the next interval. Nothing
-reports while the block is drained, so no add or pending carry meets the
-subtraction, and a bound assertion checks it.
+``rqc_iq_sums`` forms the line timing below, and each tone's sums sit in an
+``rqc_iq_tone``. A tone registers each report and sums it into one of two
+banks, chosen by its parity, each bank being two ``rqc_iq_acc`` (I and Q) that
+add into the lower 32 bits and let the upper half take the carry a cycle
+later. The banks of one parity hold exactly one shot, because a report is at
+most one shot ahead. A marker in cycle ``t`` moves the bank of the shot it
+closes into a fold copy at the end of ``t + 2`` and restarts the bank (with a
+report of that cycle, if one comes). At the end of ``t + 3`` the closed sums
+(``rqc_iq_fold``, two halves with the carry pending as well) add the fold
+copy. A capture or settle in cycle ``c`` moves the closed sums to the
+snapshot at the end of ``c + 4``, with the fold of the capture marker in, and
+restarts them with a fold of that cycle if there is one. So the snapshot holds
+exactly the shots before the boundary, and windows of the next shot that
+reported early wait in their bank. A settle needs nothing else, because the
+windows since the last marker are still in the banks.
 
 A core reset trims the leading queue to the shots both feedlines have closed.
 The trim runs from the second cycle of the core reset, from a registered flag,
 so the push of a marker from just before the reset has landed, and pairing
 pauses while it runs.
+
+In the IQ sums the banks hold only shots the reset drops, so they restart at
+the end of ``r + 2``, where ``r`` is the first cycle of the core reset, after a
+marker of ``r - 1`` has moved its bank out. A feedline that leads has its last
+closed shot in the fold copy. In ``r + 4``, once the last fold and take from
+before the reset are done, it takes the fold copy back out of the closed sums.
+If that feedline had already captured for a request whose boundary is the
+dropped marker, ``rqc_shot_stats`` clears its captured flag in ``r``, and the
+closed sums restart from the snapshot less the fold copy, so the rerun of the
+shot captures again. Only the last closed shot can be taken back. Windows of
+earlier dropped shots of a feedline that led by two or more stay in its closed
+sums. The fold copy must not change before ``r + 4``, so this relies on no
+marker in ``r + 1``. The timeline is empty after a core reset, so none can
+come, and a bound assertion checks it.
 
 .. list-table::
    :header-rows: 1
@@ -1067,8 +1155,12 @@ pauses while it runs.
    * - Signal
      - Meaning
    * - ``capture[2]``
-     - Feedline ``l`` moves its IQ sums to the snapshot in this cycle (from
-       ``rqc_shot_stats``, combinational)
+     - Feedline ``l`` moves its IQ sums to the snapshot four cycles later
+       (from ``rqc_shot_stats``, combinational)
+   * - ``reset_lead[2]``, ``reset_captured[2]``
+     - In the first cycle of a core reset, feedline ``l`` had closed a shot
+       that the reset drops, and had captured for a boundary the reset puts
+       back (combinational)
    * - ``hist_valid``, ``hist_token``, ``hist_bin[10]``, ``hist_copy``,
        ``hist_ready``
      - A shot's bin, or the snapshot token, into the histogram, held while
@@ -1095,7 +1187,8 @@ and back to idle on ``token_done``. In the cycle the clearing ends we either
 take the quiet boundary at once or note the leading count and its marker, and
 in the arm cycle we add two to it from registers, because no feedline can
 reach that boundary before the wait state starts. The quiet case needs equal
-counts, no report since the last markers and none in that cycle. Each feedline
+counts, no report of the open or the next shot since the last markers and no
+report in that cycle. Each feedline
 raises ``capture`` in the cycle its marker count goes from ``E - 1`` to ``E``,
 or at once in the quiet case. While the token is pending and no feedline has
 captured, a registered ``core_idle`` (core not RUNNING and ``drained``) with
@@ -1164,8 +1257,10 @@ opens during either reset so that synchronous resets reach the registers.
      - Registers behind it
      - Enable
    * - Queue storage, one per queue
-     - the RAM with its read register, the head entry
-     - ``s_valid``, or any entry held (RAM, fetch or head), or reset
+     - the RAM with its read register, the head entry, the copy of ``now``,
+       the last released time
+     - ``s_valid``, or any entry held (RAM, fetch or head), or the SYNC
+       pulse, or reset (the copy's own enable has only the first two)
    * - Arm slots, one per arm stage
      - slot countdown, class, tones, condition, position and payload, the
        age matrix, the decided group
@@ -1174,24 +1269,38 @@ opens during either reset so that synchronous resets reach the registers.
    * - Lane counters, one per lane in the timeline and in the power manager
      - the two 32-bit counters of the lane
      - an increment of either counter, or ``rst_n`` low
+   * - Phase present stage, one per tone line
+     - ``phase_valid`` and ``phase_inc``
+     - a passing phase update in the decided group, or any ``phase_valid``,
+       or reset
+   * - Pulse fields, one per tone line and flux channel
+     - position, start, length, amplitude and flat length of each tone
+     - a passing pulse in the decided group (the fields' load condition)
 
 The enable includes ``s_valid`` itself, so a queue takes a write in every
 cycle in which ``s_q_ready`` is high, even from a shut gate. What stays on
 ``clk`` is small: the timebase, the queue pointers, counts and valid flags,
-the release measures and the last released time, the slot valid bits, the
-merge registers, the lane flags and the status and error registers.
+the release measures, the slot valid bits, the pulse valid and replaced
+flags, the window merge registers, the lane flags and the status and error
+registers.
 
 The gates are proved like the lane gates. The proof in ``formal/`` (queue
 storage, arm slots and lane counters) shows that every register behind a
 shut gate would have kept its value anyway, and the gate proof shows that the
 cell passes exactly the edges its enable asks for. Bound checkers repeat the
-properties in every simulation that includes them.
+properties in every simulation that includes them. The two merge gates are
+not in the proof yet. The pulse fields' gate opens on the fields' own load
+condition, and for the phase present stage a bound checker asserts in every
+timeline and top-level test that a shut gate skips only loads that would
+change nothing.
 
 The table counts the flip-flop bits of the full-size timeline by their clock.
-We counted them with Yosys after ``proc``, ``flatten`` and ``memory_map``,
-with the clock-gate cell left as a black box. No make target runs this count.
-Most of the flops left on ``clk`` are the pulse and phase merge registers of
-the tone lanes.
+We counted them in the Yosys netlist that ``make flop-domains`` reads (after
+``proc`` and ``memory_collect``, with the clock-gate cell left as a black box),
+summing the bits under the timeline. The target itself writes only the totals
+per clock domain. Most of the flops left on ``clk`` are the window merge
+registers of the acquisition lanes and the queues' pointers, counts and
+measures.
 
 .. list-table::
    :header-rows: 1
@@ -1200,8 +1309,161 @@ the tone lanes.
      - Before gating
      - After gating
    * - On ``clk``
-     - 142,512
-     - 8,280
+     - 143,325
+     - 2,557
    * - Behind a gate
      - 0
-     - 133,888
+     - 140,768
+
+Gates on the free-running clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the lanes, queues and arm slots gated, the registers left on ``clk``
+still took about an eighth of the block's flop clock edges in an idle
+stretch, and at 4 K the clock tree into them costs more than the datapath.
+So every register group of more than about 64 bits that holds its value
+while the block idles has a gate of its own in the unit that owns it. An
+enable is either a register output with a little decode, or a request in its
+own cycle, and it opens the gate for the edge that ends that cycle. Every
+gate whose registers have a reset is open during that reset.
+
+A RAM wrapper is gated as a whole through ``rqc_ram_clock_gate``, which opens
+in a select cycle and the cycle after it, when the wrapper keeps the read
+word. Its delayed select resets to one, so a read in the last reset cycle
+still gets that second edge. The macro then sees no clock between accesses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Gate
+     - Registers behind it
+     - Bits
+     - Enable
+   * - Calibration bank
+     - tone, flux and discriminator shadow, one gate each
+     - the shadow arrays
+     - 1,536, 512, 1,024
+     - a host write to that array, or ``rst_n`` low
+   * - Calibration bank
+     - active copy
+     - the three active arrays
+     - 3,072
+     - the copy strobe of the commit's first cycle, or ``rst_n`` low
+   * - Calibration bank
+     - table holding register
+     - the merged entry
+     - 256
+     - a host write to the table window
+   * - Calibration bank
+     - shadow and active table RAMs, one gate each
+     - the macro and the wrapper's read hold
+     - 257 each
+     - the RAM's select, or the delayed select
+   * - Calibration bank
+     - read data
+     - the register bus read word
+     - 64
+     - an access that goes ahead, or the table read's second cycle
+   * - Host port
+     - one per channel FIFO (AW, W, B, AR, R)
+     - the entries
+     - 74, 144, 12, 74, 355
+     - a push
+   * - Host port
+     - lane memory words
+     - the three holding words and the bus fields
+     - 527
+     - a write beat or a read request
+   * - Host port
+     - register bus fields
+     - address, write data and strobes
+     - 89
+     - a request while the bus is free
+   * - Host port
+     - program and scratchpad RAMs, one gate each
+     - the macros, the wrapper's read hold and the core's hold register
+     - 68, 67
+     - the RAM's select, or the delayed select
+   * - Classical pipeline
+     - register file
+     - r1 to r31
+     - 992
+     - a write-back, or either reset
+   * - Classical pipeline
+     - loop counters
+     - the four counters
+     - 128
+     - a loop instruction in EX, or either reset
+   * - Classical pipeline
+     - ID to EX data
+     - operands, immediate, PCs and decoded fields
+     - 173
+     - ID holds an instruction and EX does not stall, or EX stalls while
+       MEM or WB can still forward
+   * - Classical pipeline
+     - MEM, WB and issue output data
+     - results, scratchpad address and data, the quantum word
+     - 154
+     - EX holds an instruction and does not stall, or MEM holds one
+   * - Lane counters (power manager and timeline)
+     - read data, one per instance
+     - the register bus read word
+     - 64
+     - a register bus request, or ``rst_n`` low
+
+The loop counter gate opens for any loop instruction in EX rather than for
+the counter write itself, because the write waits for the commit decision.
+Both stage data gates use the stall decision, which selects those registers'
+data already, and neither uses the branch redirect. A stall with MEM and WB
+drained reloads the same operands into EX, so the gate stays shut through a
+long result fetch.
+
+What stays on ``clk``
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers
+     - Why they stay
+   * - Timeline
+     - the timebase and SYNC registers, and the queue and arm-stage control
+       listed above
+     - the timebase advances every cycle, and the control moves with it
+   * - Tone synthesis
+     - the phase accumulators (32 bits per tone)
+     - they never stop, so the phase after any gating equals the never-gated
+       phase
+   * - Power manager
+     - lane enable state, the lane memory request window (48 bits) and the
+       register bus acknowledge
+     - they open the lane gates and must see every cycle
+   * - Host port
+     - CSR state, the AXI channel pointers, counts, ready and valid flags,
+       the burst engines (about 45 bits each), the read slots (about 40
+       bits), the write merge word and the read low word (32 bits each), the
+       delayed RAM selects
+     - control state that moves whenever a transfer can start, or data
+       groups under 64 bits, where a gate's own clock load and enable logic
+       take back much of what it saves
+   * - Calibration bank
+     - the copy sequencer, version, access state and read beat
+     - control state, 41 bits in all
+   * - Classical pipeline
+     - core state, PC, ID PC, valid bits, bundle count, halt PC and cause,
+       error pulses (about 75 bits)
+     - control state that moves whenever the core runs, and the PC's enable
+       carries the redirect, which is the pipeline's latest signal
+   * - Quantum issue, timeline merge stages, readout window outputs, results
+     - see those units' own gate lists
+     - gated by their owners
+
+Each gate is proved safe in ``make formal`` the same way as the lane and
+queue gates. With a cell that passes every edge, the proof shows that no
+register behind a gate would have changed on an edge its gate blocked, and
+that the gate is open for every write, select, push and reset. The bound
+checker ``rqc_gate_group_chk`` repeats both properties for each gate in every
+simulation that includes the unit's gate checkers, and also counts the gated
+edges against the enable.

@@ -104,6 +104,10 @@ Host port
      - ``host_port: slverr_and_decerr``
    * - Register reset values, field masks, pulses, sticky bits and ``irq``
      - ``host_port: control_and_status_registers``
+   * - An event in the cycle of the write that clears its bit, and in the
+       cycle after, for every ERR and SAT bit, with ERR_INFO, ``late_clear``
+       and ``irq``
+     - ``host_port: events_meet_a_clear``
    * - Nothing accepted during ``rst_n``, an access in the first cycle after
        it, ``rst_n`` in mid-burst
      - ``host_port: first_cycle_after_reset``, ``one_beat_in_first_cycle``,
@@ -256,6 +260,9 @@ Quantum issue
      - ``quantum_issue: copy_while_idle``, ``commit_at_shot``
    * - Window length floor of 32 samples
      - ``quantum_issue: window_length_floor``
+   * - REBASE at RUN and at every boundary, and a RUN while a boundary of the
+       previous program waits for credits with more of its entries behind it
+     - ``quantum_issue: rebase_register``, ``rebase_across_run``
    * - One layer every six cycles, from fetch
      - ``quantum_issue: layer_rate``, ``cp_issue: layer_rate_from_fetch``
    * - Core reset and ``rst_n`` in traffic
@@ -307,10 +314,16 @@ Timeline
      - ``timeline: test_windows_and_markers``,
        ``test_marker_waits_for_earlier_windows``, ``test_markers_in_a_row``,
        ``test_two_windows_on_one_tone``
+   * - Late windows keep their tone's order, the gap goes by queued times,
+       and each window carries its queued time, delay and shot parity
+     - ``timeline: test_late_windows_keep_order``, ``test_marker_shot_sweep``
    * - Core reset and ``rst_n`` in traffic
      - ``timeline: test_core_reset_in_traffic``, ``test_rst_n_in_traffic``
    * - LATE_INFO holds the first late event
      - ``timeline: test_late_info_clear``
+   * - A clear in the cycle of an ERR.LATE pulse re-arms LATE_INFO for that
+       event, a clear one cycle later does not
+     - ``timeline: test_late_info_clear_meets_event``
    * - Events of one tone and sample keep their own conditions, only passing
        events merge and replace
      - ``timeline_review: test_mixed_conditions_at_one_sample``
@@ -442,6 +455,12 @@ Readout
      - ``readout: muted_windows``
    * - Shot markers leave after earlier results
      - ``readout: markers_after_results``
+   * - Late windows of several lengths, then on-time ones, keep window order
+       on every tone
+     - ``readout: late_windows_in_order``
+   * - A marker swept across window reports, each report and marker with its
+       shot parity
+     - ``readout: marker_shot_sweep``
    * - Core reset mid-window
      - ``readout: core_reset_mid_window``
    * - Assignment error over 2,000 shots against the erfc prediction
@@ -499,6 +518,21 @@ Results
      - ``results_stats: window_in_marker_cycle``
    * - A stopped, drained block ends a waiting snapshot at its last marker
      - ``results_stats: drained_snapshot``
+   * - A window of the next shot that reports before or with the closing
+       marker counts in its own shot in the record, the shot bits, the
+       counts, the histogram and the IQ sums, also across a snapshot boundary
+       and in random shots with snapshots while they run
+     - ``results: record_shot_ahead``, ``random_traffic``;
+       ``results_stats: window_ahead_of_marker``
+   * - A core reset that drops a shot only one feedline closed leaves none of
+       it in the statistics, with no request waiting, with the leading
+       feedline already captured for the dropped marker, with a drained
+       block after the reset, and with a lead of two shots (the earlier
+       shot's windows stay, as specified)
+     - ``results_stats: core_reset_drops_half_closed_shot``
+   * - Core resets at random points of shots whose windows often report
+       ahead, with and without a request waiting, against the model
+     - ``results_stats: core_resets_under_traffic``
 
 .. list-table::
    :header-rows: 1
@@ -547,6 +581,16 @@ Power manager
    * - At most 3% of datapath flops clocked over 20 µs with empty queues,
        weighted by the flop table of ``make flop-domains``
      - ``top_power: idle_activity``
+   * - Gates of the bank, host port, pipeline and lane counters open for
+       every write, select, push and reset, and nothing behind a shut gate
+       changes
+     - ``make formal`` (``rqc_gate_calib``, ``rqc_gate_host``,
+       ``rqc_gate_classical``, ``rqc_gate_timeline``), and their bound
+       checkers in ``calib_bank``, ``host_port``, ``classical``, ``power``,
+       ``timeline`` and every top-level test
+   * - Where the idle clock edges go, by unit and register group, and the
+       share of all flops clocked over the idle stretch
+     - ``top_power: idle_activity`` (logged, no target)
    * - At most eight lane cycles per pulse beyond the pulse, on random
        single-qubit layers
      - ``top_power: lane_overhead``
@@ -619,8 +663,8 @@ Top level
    * - Shot boundaries right after result fetches, placed exactly from
        REBASE
      - ``top_random_host: random_rebase``
-   * - A window queued behind a later window is late, and its record and
-       gap go by the sample it starts at
+   * - A window queued behind a later window is late, takes no samples, and
+       its record carries its queued time
      - ``top_random_host: late_window_record``
    * - ``rst_n`` with a write and a read burst in flight and pulses playing:
        no transfer and zero outputs in reset, an address on both channels in
@@ -666,6 +710,28 @@ Top level
        chosen past the last marker, complete at the shots closed
      - ``top_stats: snapshot_of_drained_block``,
        ``snapshot_waits_until_drained``
+   * - A short window queued after a marker belongs to the next shot when it
+       reports while a longer window queued before the marker still runs,
+       with the marker's lead swept from long before to after the long
+       window's report, in records, shot bits, excited counts, histogram and
+       IQ sums, with snapshots taken while running
+     - ``top_faults: short_window_after_marker``
+   * - Windows queued before and after a marker at the marker's own time, the
+       later one shorter, as long or longer, on both feedlines
+     - ``top_faults: window_at_marker_time``
+   * - A core reset that drops a shot only one feedline had closed leaves
+       nothing of it in the snapshots after the reset and after a second
+       program that reuses its number, and with the leading feedline two
+       shots ahead keeps only the earlier shot's windows in the IQ sums
+     - ``top_faults: core_reset_half_closed_shot``, ``core_reset_two_shots_ahead``
+   * - Late windows of 32 to 2,048 samples on one tone, alone and in pairs,
+       each followed by on-time windows: records, results and sequence
+       numbers in window order with queued times, no on-time window muted
+     - ``top_faults: late_windows_then_on_time``
+   * - After RUN, REBASE shows only the new program's boundaries while the
+       previous program's boundary, held for record credits over HALT, still
+       leaves
+     - ``top_faults: rebase_after_held_boundary``
 
 Latency is measured at the pins. A window's last sample is the last ADC
 sample it takes (cycle ``W``), and the pulse starts at its first non-zero DAC
@@ -718,6 +784,8 @@ next against the model.
      - ``top: bell_state``, ``top_errors: interrupt_of_other_rows`` (irq)
    * - DECERR
      - ``top_errors: busy_program_and_decerr``
+   * - LATE and SYNC_IGNORED in the cycle of the write that clears them
+     - ``top_faults: late_meets_its_clear``, ``sync_ignored_meets_its_clear``
 
 
 .. list-table::
@@ -735,6 +803,15 @@ next against the model.
 The top-level tests compile every checker, so the unit cover points are
 also counted there.
 
+An error event cannot be aimed at the cycle in which a host write reaches
+the registers from the pins, so the two clear tests sweep the write (or the
+SYNC edge) one cycle at a time across the event and read irq, with the bit's
+own IRQ_EN set, from the write on. Exactly one distance must keep the bit with
+irq never low. At every larger distance irq drops for as many cycles as the
+distance exceeds it, and at every smaller one the bit is cleared. LATE_INFO
+must show the swept event where the bit was kept or set again, and the next
+late event otherwise.
+
 The random programs come from a generator in ``dv/tests/top_random``. It
 builds a program block by block and keeps an estimate of how far the cursor
 runs ahead of issue, so that every event is written well before its late
@@ -744,12 +821,71 @@ candidate that it cannot place exactly (an event within 24 cycles of its late
 limit, a queue that could fill, a shot boundary that could move the cursor)
 is replaced by the next one of its seed. Both feedlines see a seeded
 pseudo-random ADC pattern, so results and branches differ from program to
-program. Every DAC word from SYNC to the drained block is compared, with the
-result registers, records, every scratchpad word, ERR, SAT, HALT_INFO,
-LATE_INFO, the lane counters, SHOT_COUNT and the credits. ERR_INFO and the
-activity counters are not compared. ``make test-random-long SEEDS=200`` runs
-the first test over more seeds outside CI. Its last run took 43 minutes on
-one core. Of the 200 programs, 197 matched the model in every compared value,
-and the other three (seeds 22, 54 and 70) differed only in the record time of a
-late window, which the model has since taken from the specification's rule
-(``top_random_host: late_window_record``). That run has not been repeated.
+program.
+
+Most programs start after ``rst_n`` and a SYNC. About one in four follows the
+program before it with only a new program load and RUN, and about one in
+seven with a core reset first, as drawn from the seed. Such a program starts
+with an operation through a mask register that the earlier program wrote, so
+the held value plays after RUN and nothing plays after the core reset. The
+model runs the whole chain as one block, with the registers, masks, loop
+counters, issued counts, result registers, tone frames and flux holds carried
+or cleared as the specification says, and the counters carried through both.
+The host clears ERR and SAT before each follow-on RUN.
+
+Every DAC word from SYNC to the drained block is compared, through the gaps
+between programs, with the result registers, records, every scratchpad word,
+ERR, SAT, HALT_INFO, LATE_INFO (zero while no late event has been seen since
+``rst_n``), ERR_INFO, the lane late and unresolved counts, the start counts
+of ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
+show its old or its new held value for up to four cycles after the write.
+The specification does not fix the cycle in which each kind of event reaches
+ERR_INFO, so the model gives every event a span of cycles (from the entry
+cycle to the lane for timeline reports, around the lane cycle for cuts, and
+from issue's lower bound to the late limit for DUP_QUBIT) and accepts any
+event that can be the last. The enabled-cycle count of ACTIVITY depends on
+gating and is only checked to be no smaller than the start count.
+
+``make test-random-long SEEDS=200`` runs the first test over more seeds
+outside CI, split into ``SHARDS`` runs (the number of cores by default) of
+consecutive seeds, each in ``build/long/random/shard-N``. The first program
+of every shard starts after ``rst_n``, so a failing seed is rerun with its
+whole shard (``RANDOM_FIRST_SEED`` and ``RANDOM_PROGRAMS`` as the shard's
+line printed them). Its last run, on
+the RTL before this release's last merges and before the comparisons above
+were added, took 43 minutes on one core, and 197 of 200 programs matched
+the model. The other three (seeds 22, 54 and 70) differed only in the record
+time of a late window, which the model has since taken from the
+specification's rule (``top_random_host: late_window_record``).
+
+The random commits (``top_commit: random_commits``) run a loop of short shots,
+each a pulse on one random tone of every XY line and a measurement of qubits 0
+and 8, while the host writes a new version to the shadow copy and commits it.
+A commit is made in one of four ways: while the program runs, so it takes
+effect at a shot boundary; twice in a row with the second COMMIT written
+during the copy; after a STOP; or after the program has halted. After the
+last two the program is started again with RUN. RECORD_CFG holds back every
+shot until both of its windows have a credit, so no record is dropped.
+
+The model places each commit from what the block reports. The records carry
+the version and shot of every window, so a version that changes between two
+shots of one run marks the boundary where a commit took effect, and the
+window time of the shot after a boundary gives the cursor the boundary left.
+REBASE, read once the block has drained after each run, gives the number of
+boundaries of the run and the last cursor. Where a STOP cut the program, the
+records show whether the last measurement was issued, and if it was not, the
+DAC shows whether the pulse bundle before it was, since the specification
+leaves that to pipeline timing. The specification does not say in which
+cycle a commit makes the new registers active, which shows in the phase
+accumulators when a frequency changes. The test takes it from the
+microarchitecture notes (active from two cycles after the copy starts, and
+issue leaves the boundary 259 cycles after the copy starts), and a commit
+made after STOP or HALT keeps the tone frequencies of the version before,
+because the notes give no start cycle for it. With that, every DAC word from
+SYNC to the end and every record is compared bit-exact with the model, as in
+the random programs, and each record's version must also lie between the
+VERSION reads around its time.
+
+``make test-commit-full`` runs 2,000 commits in ``SHARDS`` runs (the number
+of cores by default), each in ``build/long/commit/shard-N`` with its first
+commit number as its seed.

@@ -12,6 +12,7 @@ module rqc_gate_timeline_formal (
     input logic                          s_valid,
     input logic [      `RQC_ENTRY_W-1:0] s_entry,
     input logic [       `RQC_TIME_W-3:0] now_cycle,
+    input logic [       `RQC_TIME_W-3:0] now_next,
     input logic                          arm_room,
     // Arm stages
     input logic                          rel_valid,
@@ -66,7 +67,7 @@ module rqc_gate_timeline_formal (
       .s_valid   (s_valid),
       .s_entry   (s_entry),
       .s_ready   (s_ready),
-      .now_cycle (now_cycle),
+      .now_next  (now_next),
       .arm_room  (arm_room),
       .rel_valid (queue_rel_valid),
       .rel_entry (queue_rel_entry),
@@ -85,6 +86,7 @@ module rqc_gate_timeline_formal (
       .test_mode           (test_mode),
       .rel_valid           (rel_valid && tone_room),
       .rel_payload         (rel_payload),
+      .rel_store           (rel_payload[`RQC_TL_PAYLOAD_W-1:0]),
       .rel_pos             (rel_pos),
       .rel_wait            (rel_wait),
       .rel_late            (rel_late),
@@ -109,6 +111,7 @@ module rqc_gate_timeline_formal (
       .test_mode           (test_mode),
       .rel_valid           (rel_valid && acq_room),
       .rel_payload         (rel_payload),
+      .rel_store           (rel_payload[`RQC_TL_PAYLOAD_W-1:0]),
       .rel_pos             (rel_pos),
       .rel_wait            (rel_wait),
       .rel_late            (rel_late),
@@ -153,6 +156,20 @@ module rqc_gate_timeline_formal (
     if (core_rst_n) assume (!s_valid || s_ready);
   end
 
+  // The time follows the timebase's next value of the cycle before, except
+  // after a reset cycle
+  logic [`RQC_TIME_W-3:0] now_next_reg;
+  logic                   queue_reset_reg;
+
+  always @(posedge clk) begin
+    now_next_reg    <= now_next;
+    queue_reset_reg <= !core_rst_n;
+  end
+
+  always_comb begin
+    if (started_reg && !queue_reset_reg) assume (now_cycle == now_next_reg);
+  end
+
   // Everything behind each gate, and whether the gate passed the last edge
   // The clock-gate cell of this proof passes every edge, so a register whose
   // gate was shut must come out of that edge unchanged by itself.
@@ -191,6 +208,8 @@ module rqc_gate_timeline_formal (
   };
   wire [`RQC_ENTRY_W-1:0] fetch_entry = u_queue.fetch_entry;
   wire [`RQC_ENTRY_W-1:0] head_entry = u_queue.head_entry_reg;
+  wire [`RQC_TIME_W-3:0] queue_now = u_queue.now_cycle_reg;
+  wire [`RQC_TIME_W-1:0] queue_last = u_queue.prev_time_reg;
   wire [63:0] count0 = {u_counters.g_lane[0].high_count_reg, u_counters.g_lane[0].low_count_reg};
   wire [63:0] count1 = {u_counters.g_lane[1].high_count_reg, u_counters.g_lane[1].low_count_reg};
 
@@ -200,12 +219,16 @@ module rqc_gate_timeline_formal (
   logic [LANES-1:0] count_pass_reg;
   logic [`RQC_ENTRY_W-1:0] fetch_entry_reg;
   logic [`RQC_ENTRY_W-1:0] head_entry_reg;
+  logic [`RQC_TIME_W-3:0] queue_now_reg;
+  logic [`RQC_TIME_W-1:0] queue_last_reg;
   logic [SLOTS*TONE_SLOT_W-1:0] tone_slots_reg;
   logic [SLOTS*ACQ_SLOT_W-1:0] acq_slots_reg;
   logic [1023:0] tone_group_reg;
   logic [1023:0] acq_group_reg;
   logic [63:0] count0_reg;
   logic [63:0] count1_reg;
+  logic read_pass_reg;
+  logic [63:0] rb_rdata_reg;
 
   always @(posedge clk) begin
     queue_pass_reg  <= u_queue.storage_en || test_mode;
@@ -214,12 +237,16 @@ module rqc_gate_timeline_formal (
     count_pass_reg  <= u_counters.count_en | {LANES{test_mode}};
     fetch_entry_reg <= fetch_entry;
     head_entry_reg  <= head_entry;
+    queue_now_reg   <= queue_now;
+    queue_last_reg  <= queue_last;
     tone_slots_reg  <= tone_slots;
     acq_slots_reg   <= acq_slots;
     tone_group_reg  <= tone_group;
     acq_group_reg   <= acq_group;
     count0_reg      <= count0;
     count1_reg      <= count1;
+    read_pass_reg   <= u_counters.read_en || test_mode;
+    rb_rdata_reg    <= rb_rdata;
   end
 
   // Properties
@@ -232,7 +259,11 @@ module rqc_gate_timeline_formal (
       a_queue_head : assert (!u_queue.head_load || u_queue.storage_en);
       a_queue_reset : assert (core_rst_n || u_queue.storage_en);
       a_queue_held :
-      assert (queue_pass_reg || (fetch_entry == fetch_entry_reg && head_entry == head_entry_reg));
+      assert (queue_pass_reg || (fetch_entry == fetch_entry_reg && head_entry == head_entry_reg &&
+                                 queue_now == queue_now_reg && queue_last == queue_last_reg));
+      a_queue_now :
+      assert (!core_rst_n || !(u_queue.fetch_valid_reg || u_queue.head_valid_reg) ||
+              queue_now == now_cycle);
 `endif
 
 `ifndef RQC_FORMAL_STORAGE
@@ -266,6 +297,9 @@ module rqc_gate_timeline_formal (
       a_count_held :
       assert ((count_pass_reg[0] || count0 == count0_reg) &&
                              (count_pass_reg[1] || count1 == count1_reg));
+      a_read_request : assert (!rb_req || u_counters.read_en);
+      a_read_reset : assert (rst_n || u_counters.read_en);
+      a_read_held : assert (read_pass_reg || rb_rdata == rb_rdata_reg);
 `endif
 
       c_queue_shut : cover (core_rst_n && !u_queue.storage_en && !test_mode);

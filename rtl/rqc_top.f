@@ -1,4 +1,5 @@
 -f rtl/common.f
+rtl/rqc_ram_clock_gate.v
 rtl/rqc_host_fifo.v
 rtl/rqc_axi_burst.v
 rtl/rqc_host_decode.v
@@ -26,6 +27,7 @@ rtl/rqc_event_queue.v
 rtl/rqc_arm_stage.v
 rtl/rqc_pulse_merge.v
 rtl/rqc_phase_merge.v
+rtl/rqc_window_release.v
 rtl/rqc_window_merge.v
 rtl/rqc_lane_counters.v
 rtl/rqc_timeline.v
@@ -48,7 +50,10 @@ rtl/rqc_record_fifo.v
 rtl/rqc_shot_fifo.v
 rtl/rqc_shot_stats.v
 rtl/rqc_histogram.v
+rtl/rqc_iq_step.v
 rtl/rqc_iq_acc.v
+rtl/rqc_iq_fold.v
+rtl/rqc_iq_tone.v
 rtl/rqc_iq_sums.v
 rtl/rqc_results.v
 rtl/rqc_power.v

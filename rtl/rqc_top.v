@@ -188,6 +188,9 @@ module rqc_top #(
   wire [            `RQC_NUM_QUBITS-1:0] win_first;
   wire [          `RQC_NUM_QUBITS*8-1:0] win_mask;
   wire [            `RQC_NUM_QUBITS-1:0] win_credit;
+  wire [            `RQC_NUM_QUBITS-1:0] win_shot;
+  wire [`RQC_NUM_QUBITS*`RQC_TIME_W-1:0] win_time;
+  wire [         `RQC_NUM_QUBITS*11-1:0] win_delay;
   wire [         `RQC_NUM_ACQ_LINES-1:0] marker_valid;
 
   // Lanes
@@ -215,7 +218,9 @@ module rqc_top #(
   wire [            `RQC_NUM_QUBITS-1:0] res_first;
   wire [          `RQC_NUM_QUBITS*8-1:0] res_mask;
   wire [            `RQC_NUM_QUBITS-1:0] res_credit;
+  wire [            `RQC_NUM_QUBITS-1:0] res_shot;
   wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker;
+  wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker_shot;
   wire [         `RQC_NUM_QUBITS*16-1:0] result_reg;
   wire [                            5:0] credits_free;
   wire                                   results_busy;
@@ -269,6 +274,7 @@ module rqc_top #(
   ) u_host_port (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_mode         (test_mode),
       .s_axi_awid        (s_axi_awid),
       .s_axi_awaddr      (s_axi_awaddr),
       .s_axi_awlen       (s_axi_awlen),
@@ -375,6 +381,7 @@ module rqc_top #(
   rqc_calib_bank u_calib_bank (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_mode        (test_mode),
       .rb_cal_req       (rb_cal_req),
       .rb_we            (rb_we),
       .rb_addr          (rb_addr),
@@ -406,6 +413,7 @@ module rqc_top #(
       .clk         (clk),
       .rst_n       (rst_n),
       .core_rst_n  (core_rst_n),
+      .test_mode   (test_mode),
       .run_pulse   (run_pulse),
       .stop_pulse  (stop_pulse),
       .start_pc    (start_pc),
@@ -505,6 +513,9 @@ module rqc_top #(
       .win_first       (win_first),
       .win_mask        (win_mask),
       .win_credit      (win_credit),
+      .win_shot        (win_shot),
+      .win_time        (win_time),
+      .win_delay       (win_delay),
       .marker_valid    (marker_valid),
       .lane_wake       (lane_wake),
       .lane_start      (lane_start),
@@ -654,6 +665,9 @@ module rqc_top #(
   wire [            READOUT_TONES-1:0] readout_win_first;
   wire [          READOUT_TONES*8-1:0] readout_win_mask;
   wire [            READOUT_TONES-1:0] readout_win_credit;
+  wire [            READOUT_TONES-1:0] readout_win_shot;
+  wire [READOUT_TONES*`RQC_TIME_W-1:0] readout_win_time;
+  wire [         READOUT_TONES*11-1:0] readout_win_delay;
   wire [         READOUT_TONES*16-1:0] readout_disc_cos;
   wire [         READOUT_TONES*16-1:0] readout_disc_sin;
   wire [         READOUT_TONES*32-1:0] readout_disc_thr;
@@ -667,6 +681,7 @@ module rqc_top #(
   wire [            READOUT_TONES-1:0] readout_res_first;
   wire [          READOUT_TONES*8-1:0] readout_res_mask;
   wire [            READOUT_TONES-1:0] readout_res_credit;
+  wire [            READOUT_TONES-1:0] readout_res_shot;
 
   generate
     for (line = 0; line < `RQC_NUM_ACQ_LINES; line = line + 1) begin : g_readout_tones
@@ -683,6 +698,9 @@ module rqc_top #(
       assign readout_win_first[USED+:RO_TONES] = win_first[FULL+:RO_TONES];
       assign readout_win_mask[USED*8+:RO_TONES*8] = win_mask[FULL*8+:RO_TONES*8];
       assign readout_win_credit[USED+:RO_TONES] = win_credit[FULL+:RO_TONES];
+      assign readout_win_shot[USED+:RO_TONES] = win_shot[FULL+:RO_TONES];
+      assign readout_win_time[USED*`RQC_TIME_W+:RO_TONES*`RQC_TIME_W] = win_time[FULL*`RQC_TIME_W+:RO_TONES*`RQC_TIME_W];
+      assign readout_win_delay[USED*11+:RO_TONES*11] = win_delay[FULL*11+:RO_TONES*11];
       assign readout_disc_cos[USED*16+:RO_TONES*16] = disc_cos[FULL*16+:RO_TONES*16];
       assign readout_disc_sin[USED*16+:RO_TONES*16] = disc_sin[FULL*16+:RO_TONES*16];
       assign readout_disc_thr[USED*32+:RO_TONES*32] = disc_thr[FULL*32+:RO_TONES*32];
@@ -698,6 +716,7 @@ module rqc_top #(
       assign res_first[FULL+:`RQC_RO_TONES] = readout_res_first[USED+:RO_TONES];
       assign res_mask[FULL*8+:`RQC_RO_TONES*8] = readout_res_mask[USED*8+:RO_TONES*8];
       assign res_credit[FULL+:`RQC_RO_TONES] = readout_res_credit[USED+:RO_TONES];
+      assign res_shot[FULL+:`RQC_RO_TONES] = readout_res_shot[USED+:RO_TONES];
     end
   endgenerate
 
@@ -705,75 +724,82 @@ module rqc_top #(
   rqc_readout #(
       .TONES(RO_TONES)
   ) u_readout (
-      .lane_clk    (lane_clk[LANE_ACQ0+:`RQC_NUM_ACQ_LINES]),
-      .core_rst_n  (core_rst_n),
-      .timebase    (timebase),
-      .adc_data    (adc_data),
-      .ro_acc      (ro_acc),
-      .ro_freq     (readout_freq),
-      .win_valid   (readout_win_valid),
-      .win_pos     (readout_win_pos),
-      .win_len     (readout_win_len),
-      .win_wstart  (readout_win_wstart),
-      .win_late    (readout_win_late),
-      .win_gap     (readout_win_gap),
-      .win_first   (readout_win_first),
-      .win_mask    (readout_win_mask),
-      .win_credit  (readout_win_credit),
-      .marker_valid(marker_valid),
-      .disc_cos    (readout_disc_cos),
-      .disc_sin    (readout_disc_sin),
-      .disc_thr    (readout_disc_thr),
-      .lmem_req    (lmem_req),
-      .lmem_we     (lmem_we),
-      .lmem_sel    (lmem_sel),
-      .lmem_addr   (lmem_addr),
-      .lmem_wdata  (lmem_wdata),
-      .lmem_rdata  (lmem_rdata_readout),
-      .res_valid   (readout_res_valid),
-      .res_bit     (readout_res_bit),
-      .res_late    (readout_res_late),
-      .res_gap     (readout_res_gap),
-      .res_i       (readout_res_i),
-      .res_q       (readout_res_q),
-      .res_time    (readout_res_time),
-      .res_first   (readout_res_first),
-      .res_mask    (readout_res_mask),
-      .res_credit  (readout_res_credit),
-      .res_marker  (res_marker),
-      .busy        (lane_busy[LANE_ACQ0+:`RQC_NUM_ACQ_LINES])
+      .lane_clk       (lane_clk[LANE_ACQ0+:`RQC_NUM_ACQ_LINES]),
+      .core_rst_n     (core_rst_n),
+      .timebase       (timebase),
+      .adc_data       (adc_data),
+      .ro_acc         (ro_acc),
+      .ro_freq        (readout_freq),
+      .win_valid      (readout_win_valid),
+      .win_pos        (readout_win_pos),
+      .win_len        (readout_win_len),
+      .win_wstart     (readout_win_wstart),
+      .win_late       (readout_win_late),
+      .win_gap        (readout_win_gap),
+      .win_first      (readout_win_first),
+      .win_mask       (readout_win_mask),
+      .win_credit     (readout_win_credit),
+      .win_shot       (readout_win_shot),
+      .win_time       (readout_win_time),
+      .win_delay      (readout_win_delay),
+      .marker_valid   (marker_valid),
+      .disc_cos       (readout_disc_cos),
+      .disc_sin       (readout_disc_sin),
+      .disc_thr       (readout_disc_thr),
+      .lmem_req       (lmem_req),
+      .lmem_we        (lmem_we),
+      .lmem_sel       (lmem_sel),
+      .lmem_addr      (lmem_addr),
+      .lmem_wdata     (lmem_wdata),
+      .lmem_rdata     (lmem_rdata_readout),
+      .res_valid      (readout_res_valid),
+      .res_bit        (readout_res_bit),
+      .res_late       (readout_res_late),
+      .res_gap        (readout_res_gap),
+      .res_i          (readout_res_i),
+      .res_q          (readout_res_q),
+      .res_time       (readout_res_time),
+      .res_first      (readout_res_first),
+      .res_mask       (readout_res_mask),
+      .res_credit     (readout_res_credit),
+      .res_shot       (readout_res_shot),
+      .res_marker     (res_marker),
+      .res_marker_shot(res_marker_shot),
+      .busy           (lane_busy[LANE_ACQ0+:`RQC_NUM_ACQ_LINES])
   );
 
   // Results
   rqc_results u_results (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .core_rst_n  (core_rst_n),
-      .res_valid   (res_valid),
-      .res_bit     (res_bit),
-      .res_late    (res_late),
-      .res_gap     (res_gap),
-      .res_time    (res_time),
-      .res_first   (res_first),
-      .res_mask    (res_mask),
-      .res_credit  (res_credit),
-      .res_marker  (res_marker),
-      .res_i       (res_i),
-      .res_q       (res_q),
-      .version     (version),
-      .credit_take (credit_take),
-      .core_state  (core_state),
-      .drained     (drained),
-      .rb_res_req  (rb_res_req),
-      .rb_we       (rb_we),
-      .rb_addr     (rb_addr),
-      .rb_wdata    (rb_wdata),
-      .rb_wstrb    (rb_wstrb),
-      .rb_res_ack  (rb_res_ack),
-      .rb_res_rdata(rb_res_rdata),
-      .result_reg  (result_reg),
-      .credits_free(credits_free),
-      .results_busy(results_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .core_rst_n     (core_rst_n),
+      .res_valid      (res_valid),
+      .res_bit        (res_bit),
+      .res_late       (res_late),
+      .res_gap        (res_gap),
+      .res_time       (res_time),
+      .res_first      (res_first),
+      .res_mask       (res_mask),
+      .res_credit     (res_credit),
+      .res_shot       (res_shot),
+      .res_marker     (res_marker),
+      .res_marker_shot(res_marker_shot),
+      .res_i          (res_i),
+      .res_q          (res_q),
+      .version        (version),
+      .credit_take    (credit_take),
+      .core_state     (core_state),
+      .drained        (drained),
+      .rb_res_req     (rb_res_req),
+      .rb_we          (rb_we),
+      .rb_addr        (rb_addr),
+      .rb_wdata       (rb_wdata),
+      .rb_wstrb       (rb_wstrb),
+      .rb_res_ack     (rb_res_ack),
+      .rb_res_rdata   (rb_res_rdata),
+      .result_reg     (result_reg),
+      .credits_free   (credits_free),
+      .results_busy   (results_busy)
   );
 
   // Power manager

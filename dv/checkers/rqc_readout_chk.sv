@@ -135,7 +135,7 @@ module rqc_acq_sample_chk (
     input logic        product_valid,
     input logic [17:0] cos_gated,
     input logic [17:0] sin_gated,
-    input logic [17:0] sin_inverted,
+    input logic [18:0] sin_negated,
     input logic [17:0] kernel_i_reg,
     input logic [17:0] kernel_q_reg,
     input logic [23:0] adc_gated
@@ -158,7 +158,8 @@ module rqc_acq_sample_chk (
   a_adc_idle :
   assert property (!product_valid |-> adc_gated == 0);
   a_trig_idle :
-  assert property (!kernel_sum_valid |-> cos_gated == 0 && sin_gated == 0 && sin_inverted == 0);
+  assert property (disable iff (!started[1])
+      !kernel_sum_valid |-> cos_gated == 0 && sin_gated == 0 && sin_negated == 0);
 
 endmodule
 
@@ -187,6 +188,8 @@ module rqc_feedline_chk #(
     input logic             clk,
     input logic             core_rst_n,
     input logic [TONES-1:0] muted_overflow,
+    input logic [TONES-1:0] muted_clear,
+    input logic [TONES-1:0] tone_load,
     input logic [TONES-1:0] tone_busy,
     input logic             muted_any,
     input logic [      2:0] group_used,
@@ -207,6 +210,10 @@ module rqc_feedline_chk #(
   // Every muted window finds a slot
   a_muted_room :
   assert property (disable iff (!core_rst_n) muted_overflow == 0);
+
+  // A running window never reports while an older muted one of its tone waits
+  a_muted_order :
+  assert property (disable iff (!core_rst_n) (tone_load & muted_clear) == 0);
 
   // Busy holds while anything is in flight, so the lane clock never stops a
   // window, a muted slot, a pending marker or a result register. Host reads
@@ -256,7 +263,7 @@ bind rqc_acq_sample rqc_acq_sample_chk u_rqc_acq_sample_chk (
     .kernel_valid    (kernel_valid),
     .cos_gated       (cos_gated),
     .sin_gated       (sin_gated),
-    .sin_inverted    (sin_inverted),
+    .sin_negated     (sin_negated),
     .product_valid   (product_valid),
     .kernel_i_reg    (kernel_i_reg),
     .kernel_q_reg    (kernel_q_reg),
@@ -279,6 +286,8 @@ bind rqc_feedline rqc_feedline_chk #(
     .clk           (clk),
     .core_rst_n    (core_rst_n),
     .muted_overflow(muted_overflow),
+    .muted_clear   (muted_clear),
+    .tone_load     (tone_load),
     .tone_busy     (tone_busy),
     .muted_any     (muted_any),
     .group_used    (group_used),
