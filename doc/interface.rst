@@ -358,8 +358,9 @@ bits read zero.
      - 0
      - Lane ``n``: [31:0] cycles with the lane clock enabled, [63:32] cycles
        in which the timeline hands the lane at least one pulse or window,
-       also when the lane then drops it (pulse spacing, CUT). Kept through
-       core reset.
+       also when the lane then drops the pulse (pulse spacing, CUT) or the
+       window is late or muted and takes no samples. Kept through core
+       reset.
 
 Writing CTRL with RUN set while the core is STOPPED or HALTED starts it (see
 Core states). STOP while RUNNING stops it. RUN and STOP in one write, or RUN
