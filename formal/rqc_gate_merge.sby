@@ -1,0 +1,27 @@
+# Clock gates of the timeline's phase and pulse merge stages, run from the repository root
+
+[tasks]
+prove
+cover
+
+[options]
+timeout 600
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS ICGx1_ASAP7_75t_R_open.v rqc_clock_gate.v rqc_phase_merge.v rqc_pulse_merge.v rqc_gate_merge_formal.sv --top rqc_gate_merge_formal
+prep -top rqc_gate_merge_formal
+
+[files]
+rtl/rqc_defs.vh
+rtl/rqc_clock_gate.v
+rtl/rqc_phase_merge.v
+rtl/rqc_pulse_merge.v
+formal/ICGx1_ASAP7_75t_R_open.v
+formal/rqc_gate_merge_formal.sv
