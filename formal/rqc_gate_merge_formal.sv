@@ -13,6 +13,7 @@ module rqc_gate_merge_formal (
 );
 
   localparam int TONES = 8;
+  localparam int FIELD_W = 53;
 
   // Units under proof
   logic [   TONES-1:0] phase_valid;
@@ -79,12 +80,12 @@ module rqc_gate_merge_formal (
   // The clock-gate cell of this proof passes every edge, so a register whose
   // gate was shut must come out of that edge unchanged by itself.
   wire [TONES*65-1:0] present = {phase_valid, phase_inc};
-  wire [TONES*53-1:0] fields = {pulse_pos, pulse_start, pulse_len, pulse_amp, pulse_flat};
+  wire [TONES*FIELD_W-1:0] fields = {pulse_pos, pulse_start, pulse_len, pulse_amp, pulse_flat};
 
   logic present_pass_reg;
   logic fields_pass_reg;
   logic [TONES*65-1:0] present_reg;
-  logic [TONES*53-1:0] fields_reg;
+  logic [TONES*FIELD_W-1:0] fields_reg;
 
   always @(posedge clk) begin
     present_pass_reg <= u_phase.present_en || test_mode;
@@ -93,15 +94,61 @@ module rqc_gate_merge_formal (
     fields_reg       <= fields;
   end
 
+  // Fields of each tone as a register on the free clock would hold them
+  // The fields load only under their own enable, so the held check cannot
+  // see a narrow enable. A tone presented with its valid bit must instead
+  // show the fields decided in the cycle before.
+  logic [TONES*FIELD_W-1:0] tone_fields;
+  logic [TONES*FIELD_W-1:0] decided_fields;
+  logic [TONES*FIELD_W-1:0] decided_fields_reg;
+
+  for (genvar t = 0; t < TONES; t++) begin : g_tone
+    assign tone_fields[t*FIELD_W+:FIELD_W] = {
+      pulse_pos[t*2+:2],
+      pulse_start[t*11+:11],
+      pulse_len[t*12+:12],
+      pulse_amp[t*16+:16],
+      pulse_flat[t*12+:12]
+    };
+    assign decided_fields[t*FIELD_W+:FIELD_W] = {
+      u_pulse.pos[t*2+:2],
+      u_pulse.start[t*11+:11],
+      u_pulse.len[t*12+:12],
+      u_pulse.amp[t*16+:16],
+      u_pulse.flat[t*12+:12]
+    };
+
+    always @(posedge clk) begin
+      if (started_reg) begin
+        a_fields_current :
+        assert (!pulse_valid[t] ||
+                tone_fields[t*FIELD_W+:FIELD_W] == decided_fields_reg[t*FIELD_W+:FIELD_W]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    decided_fields_reg <= decided_fields;
+  end
+
+  // A phase update was presented in the cycle before
+  logic presented_reg;
+
+  always @(posedge clk) begin
+    presented_reg <= started_reg && |phase_valid;
+  end
+
   // Properties
   always @(posedge clk) begin
     if (started_reg) begin
+      a_present_load : assert (!(|u_phase.any) || u_phase.present_en);
       a_present_reset : assert (core_rst_n || u_phase.present_en);
       a_present_held : assert (present_pass_reg || present == present_reg);
+      a_fields_load : assert (!(|u_pulse.valid) || u_pulse.fields_en);
       a_fields_held : assert (fields_pass_reg || fields == fields_reg);
 
-      c_present_shut : cover (core_rst_n && !test_mode && !u_phase.present_en && present_pass_reg);
-      c_fields_shut : cover (core_rst_n && !test_mode && !u_pulse.fields_en && fields_pass_reg);
+      c_present_shut : cover (core_rst_n && !test_mode && !u_phase.present_en && presented_reg);
+      c_fields_shut : cover (core_rst_n && !test_mode && !u_pulse.fields_en && |pulse_valid);
     end
   end
 
