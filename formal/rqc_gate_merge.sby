@@ -7,7 +7,7 @@ cover
 [options]
 timeout 600
 prove: mode prove
-prove: depth 3
+prove: depth 5
 cover: mode cover
 cover: depth 6
 
