@@ -1,18 +1,19 @@
 `include "rqc_defs.vh"
 
 // Proof harness for the clock gates of the timeline's merge stages: the phase
-// present registers and the pulse fields of an eight-tone line
-module rqc_gate_merge_formal (
+// present registers and the pulse fields of one line
+module rqc_gate_merge_formal #(
+    parameter int TONES = 8
+) (
     input logic                                        clk,
     input logic                                        core_rst_n,
     input logic                                        test_mode,
     input logic [  `RQC_ARM_DEPTH*`RQC_TL_CLASS_W-1:0] grp_class,
-    input logic [                `RQC_ARM_DEPTH*8-1:0] grp_pass,
+    input logic [            `RQC_ARM_DEPTH*TONES-1:0] grp_pass,
     input logic [                `RQC_ARM_DEPTH*2-1:0] grp_pos,
     input logic [`RQC_ARM_DEPTH*`RQC_TL_PAYLOAD_W-1:0] grp_payload
 );
 
-  localparam int TONES = 8;
   localparam int FIELD_W = 53;
 
   // Units under proof
