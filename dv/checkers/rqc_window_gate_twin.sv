@@ -1,3 +1,5 @@
+`include "rqc_defs.vh"
+
 // Gate twin for the window release and window merge stages of the timeline:
 // the gate opens for every load, and nothing behind it changes while it is
 // shut
@@ -81,4 +83,108 @@ bind rqc_window_merge rqc_window_gate_twin #(
       win_time,
       win_delay
     })
+);
+
+// Fields presented by the window merge
+module rqc_window_fields_chk #(
+    parameter int TONES = 8
+) (
+    input logic                               clk,
+    input logic                               core_rst_n,
+    input logic [                TONES*2-1:0] pos,
+    input logic [               TONES*12-1:0] len,
+    input logic [               TONES*10-1:0] wstart,
+    input logic [                  TONES-1:0] late,
+    input logic [                  TONES-1:0] first,
+    input logic [                TONES*8-1:0] mask,
+    input logic [                  TONES-1:0] credit,
+    input logic [                  TONES-1:0] shot,
+    input logic [  TONES*(`RQC_TIME_W-2)-1:0] cycle,
+    input logic [TONES*`RQC_WIN_CYCLES_W-1:0] delay,
+    input logic [                  TONES-1:0] win_valid,
+    input logic [                TONES*2-1:0] win_pos,
+    input logic [               TONES*12-1:0] win_len,
+    input logic [               TONES*10-1:0] win_wstart,
+    input logic [                  TONES-1:0] win_late,
+    input logic [                  TONES-1:0] win_first,
+    input logic [                TONES*8-1:0] win_mask,
+    input logic [                  TONES-1:0] win_credit,
+    input logic [                  TONES-1:0] win_shot,
+    input logic [      TONES*`RQC_TIME_W-1:0] win_time,
+    input logic [TONES*`RQC_WIN_CYCLES_W-1:0] win_delay
+);
+
+  localparam int TIME_W = `RQC_TIME_W;
+  localparam int CYCLE_W = `RQC_TIME_W - 2;
+  localparam int DELAY_W = `RQC_WIN_CYCLES_W;
+  localparam int FIELD_W = 2 + 12 + 10 + 1 + 1 + 8 + 1 + 1 + TIME_W + DELAY_W;
+
+  // Presented fields of each tone against those decided in the cycle before
+  for (genvar t = 0; t < TONES; t++) begin : g_tone
+    wire [FIELD_W-1:0] presented = {
+      win_pos[t*2+:2],
+      win_len[t*12+:12],
+      win_wstart[t*10+:10],
+      win_late[t],
+      win_first[t],
+      win_mask[t*8+:8],
+      win_credit[t],
+      win_shot[t],
+      win_time[t*TIME_W+:TIME_W],
+      win_delay[t*DELAY_W+:DELAY_W]
+    };
+    wire [FIELD_W-1:0] decided = {
+      pos[t*2+:2],
+      len[t*12+:12],
+      wstart[t*10+:10],
+      late[t],
+      first[t],
+      mask[t*8+:8],
+      credit[t],
+      shot[t],
+      cycle[t*CYCLE_W+:CYCLE_W],
+      pos[t*2+:2],
+      delay[t*DELAY_W+:DELAY_W]
+    };
+
+    logic [FIELD_W-1:0] decided_reg;
+
+    always @(posedge clk) begin
+      decided_reg <= decided;
+    end
+
+    a_window_current :
+    assert property (@(posedge clk) disable iff (!core_rst_n)
+        win_valid[t] |-> presented == decided_reg)
+    else $error("window merge: tone %0d presented with stale fields", t);
+  end
+
+endmodule
+
+bind rqc_window_merge rqc_window_fields_chk #(
+    .TONES(TONES)
+) u_window_fields_chk (
+    .clk       (clk),
+    .core_rst_n(core_rst_n),
+    .pos       (pos),
+    .len       (len),
+    .wstart    (wstart),
+    .late      (late),
+    .first     (first),
+    .mask      (mask),
+    .credit    (credit),
+    .shot      (shot),
+    .cycle     (cycle),
+    .delay     (delay),
+    .win_valid (win_valid),
+    .win_pos   (win_pos),
+    .win_len   (win_len),
+    .win_wstart(win_wstart),
+    .win_late  (win_late),
+    .win_first (win_first),
+    .win_mask  (win_mask),
+    .win_credit(win_credit),
+    .win_shot  (win_shot),
+    .win_time  (win_time),
+    .win_delay (win_delay)
 );

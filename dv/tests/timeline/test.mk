@@ -2,8 +2,8 @@ TESTS += timeline
 timeline_TOP := rqc_timeline
 timeline_FILES := rtl/rqc_timeline.f dv/checkers/rqc_timeline_chk.f dv/checkers/rqc_timeline_cover.sv \
 	dv/checkers/rqc_queue_formal_twin.sv dv/checkers/rqc_queue_gate_twin.sv dv/checkers/rqc_arm_gate_twin.sv \
-	dv/checkers/rqc_counter_gate_twin.sv dv/checkers/rqc_window_gate_twin.sv dv/checkers/rqc_gated_clock_chk.sv \
-	dv/checkers/rqc_gate_group_chk.sv
+	dv/checkers/rqc_counter_gate_twin.sv dv/checkers/rqc_window_gate_twin.sv dv/checkers/rqc_merge_gate_twin.sv \
+	dv/checkers/rqc_gated_clock_chk.sv dv/checkers/rqc_gate_group_chk.sv
 timeline_MODULE := test_timeline
 timeline_TIMEOUT := 1500
 
