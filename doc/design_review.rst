@@ -353,8 +353,9 @@ unit testbench as one-off cases, which are not in the suite.
      - No fault in the design as written. ``phase_inc`` and ``phase_valid``
        share one reset (``rst_n`` and the core reset together), and the gate
        opens during it.
-     - Bound checker ``a_present_held`` in every timeline test, among them
-       ``timeline: test_rst_n_in_traffic``
+     - ``make formal``: ``rqc_gate_merge`` (``a_present_held`` with the
+       reset free after the start); bound checker ``a_present_held`` in every
+       timeline test, among them ``timeline: test_rst_n_in_traffic``
    * - A RAM clock gate opens in a select cycle and the cycle after it, from
        a delayed select that resets to zero. A read in the first ``rst_n``
        cycle sets the wrapper's read flag at that edge while the delayed

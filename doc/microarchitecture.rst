@@ -1298,16 +1298,14 @@ the release measures, the slot valid bits, the pulse valid and replaced
 flags, the window merge registers, the lane flags and the status and error
 registers.
 
-The gates are proved like the lane gates. The proof in ``formal/`` (queue
-storage, arm slots and lane counters) shows that every register behind a
-shut gate would have kept its value anyway, and the gate proof shows that the
-cell passes exactly the edges its enable asks for. Bound checkers repeat the
-properties in every simulation that includes them. The two merge gates are
-not in the proof yet. The pulse fields' gate opens on the fields' own load
-condition, and for the phase present stage a bound checker asserts in every
-timeline and top-level test that a shut gate skips only loads that would
-change nothing. The two window gates
-have the bound checker only, not a proof.
+The gates are proved like the lane gates. The proofs in ``formal/`` cover
+every gate in the table above. They show that every register behind a shut
+gate would have kept its value anyway, and the gate proof shows that the cell
+passes exactly the edges its enable asks for. The pulse and window fields
+load only under their own gate's enable, so for them the proof also checks
+that a tone presented with its valid bit carries the fields decided in the
+cycle before. An enable that missed a pulse or a window fails there. Bound
+checkers repeat the properties in every simulation that includes them.
 
 The table counts the flip-flop bits of the full-size timeline by their clock.
 We counted them in the Yosys netlist that ``make flop-domains`` reads (after

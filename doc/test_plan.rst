@@ -578,13 +578,14 @@ Power manager
    * - At most 3% of datapath flops clocked over 20 µs with empty queues,
        weighted by the flop table of ``make flop-domains``
      - ``top_power: idle_activity``
-   * - Gates of the bank, host port, pipeline and lane counters open for
-       every write, select, push and reset, and nothing behind a shut gate
-       changes
+   * - Gates of the bank, host port, pipeline, lane counters, merge stages
+       and window stages open for every write, select, push, load and reset,
+       and nothing behind a shut gate changes
      - ``make formal`` (``rqc_gate_calib``, ``rqc_gate_host``,
-       ``rqc_gate_classical``, ``rqc_gate_timeline``), and their bound
-       checkers in ``calib_bank``, ``host_port``, ``classical``, ``power``,
-       ``timeline`` and every top-level test
+       ``rqc_gate_classical``, ``rqc_gate_timeline``, ``rqc_gate_merge``,
+       ``rqc_gate_window``), and their bound checkers in ``calib_bank``,
+       ``host_port``, ``classical``, ``power``, ``timeline`` and every
+       top-level test
    * - Where the idle clock edges go, by unit and register group, and the
        share of all flops clocked over the idle stretch
      - ``top_power: idle_activity`` (logged, no target)
