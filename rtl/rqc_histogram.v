@@ -11,6 +11,8 @@ module rqc_histogram #(
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
+    input  wire                    core_rst_n,
+    input  wire                    test_mode,
     // shot updates
     input  wire                    upd_valid,
     input  wire                    upd_token,
@@ -114,7 +116,18 @@ module rqc_histogram #(
     end
   end
 
-  always @(posedge clk) begin
+  // Stage data, clocked only while a stage can load
+  wire stage_en = upd_valid || a_valid_reg || b_valid_reg || !core_rst_n || !rst_n;
+  wire stage_clk;
+
+  rqc_clock_gate u_stage_gate (
+      .clk    (clk),
+      .en     (stage_en),
+      .test_en(test_mode),
+      .gclk   (stage_clk)
+  );
+
+  always @(posedge stage_clk) begin
     if (upd_valid && upd_ready) begin
       a_token_reg <= upd_token;
       a_bin_reg   <= upd_bin;
@@ -122,7 +135,7 @@ module rqc_histogram #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk) begin
     if (a_go) begin
       b_token_reg  <= a_token_reg;
       b_bin_reg    <= a_bin_reg;
@@ -140,7 +153,7 @@ module rqc_histogram #(
   wire [COUNT_W-1:0] b_base = (b_source_reg == SRC_WRITE) ? c_sum_reg
       : (b_source_reg == SRC_HOLD) ? b_hold_reg : b_ram_word;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk) begin
     if (b_valid_reg) begin
       c_token_reg <= b_token_reg;
       c_bin_reg   <= b_bin_reg;
@@ -152,6 +165,29 @@ module rqc_histogram #(
   end
 
   assign token_done = c_valid_reg && c_token_reg;
+
+  // The banks and their read registers take an edge only while the pipeline,
+  // the sweep or a host read can use them, and in the cycle after a read
+  reg ram_read_reg;
+
+  wire ram_en = a_valid_reg || c_valid_reg || sweep_busy || host_read || ram_read_reg ||
+      !core_rst_n || !rst_n;
+  wire ram_clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ram_read_reg <= 1'b0;
+    end else begin
+      ram_read_reg <= a_valid_reg || host_read;
+    end
+  end
+
+  rqc_clock_gate u_ram_gate (
+      .clk    (clk),
+      .en     (ram_en),
+      .test_en(test_mode),
+      .gclk   (ram_clk)
+  );
 
   genvar g;
 
@@ -171,7 +207,7 @@ module rqc_histogram #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(COUNT_W)
       ) u_bank (
-          .clk  (clk),
+          .clk  (ram_clk),
           .cs   (pipe_write || pipe_read || sweep_write || host_access),
           .we   (pipe_write || sweep_write),
           .addr (addr),

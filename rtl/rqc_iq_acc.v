@@ -14,7 +14,8 @@ module rqc_iq_acc #(
     input  wire               add,
     input  wire               restart,
     input  wire [VALUE_W-1:0] value,
-    output wire [  SUM_W-1:0] sum
+    output wire [  SUM_W-1:0] sum,
+    output wire               pending
 );
 
   localparam integer UPPER_W = SUM_W - VALUE_W;
@@ -64,6 +65,7 @@ module rqc_iq_acc #(
     end
   end
 
-  assign sum = {upper, lower_reg};
+  assign sum     = {upper, lower_reg};
+  assign pending = step_up_reg || step_down_reg;
 
 endmodule

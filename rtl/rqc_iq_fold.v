@@ -17,7 +17,8 @@ module rqc_iq_fold #(
     input  wire             reduce_other_base,
     input  wire [SUM_W-1:0] base,
     input  wire [SUM_W-1:0] operand,
-    output wire [SUM_W-1:0] sum
+    output wire [SUM_W-1:0] sum,
+    output wire             pending
 );
 
   localparam integer HALF_W = SUM_W / 2;
@@ -79,6 +80,7 @@ module rqc_iq_fold #(
     end
   end
 
-  assign sum = {upper, lower_reg};
+  assign sum     = {upper, lower_reg};
+  assign pending = step_up_reg || step_down_reg;
 
 endmodule

@@ -18,6 +18,7 @@ module rqc_iq_sums #(
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      core_rst_n,
+    input  wire                      test_mode,
     input  wire [        QUBITS-1:0] res_valid,
     input  wire [        QUBITS-1:0] res_late,
     input  wire [        QUBITS-1:0] res_gap,
@@ -123,6 +124,8 @@ module rqc_iq_sums #(
         ) u_tone (
             .clk              (clk),
             .rst_n            (rst_n),
+            .core_rst_n       (core_rst_n),
+            .test_mode        (test_mode),
             .good             (core_rst_n && res_valid[g] && !res_late[g] && !res_gap[g]),
             .shot             (res_shot[g]),
             .value_i          (res_i[VALUE_W*g+:VALUE_W]),

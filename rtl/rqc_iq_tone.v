@@ -3,7 +3,8 @@
 // IQ sums of one readout tone: the report register, two banks by shot parity,
 // the fold copy of the last bank a marker closed, the closed sums and the
 // snapshot. The line pulses that move sums between them come from
-// rqc_iq_sums.
+// rqc_iq_sums. Each of the four groups sits behind its own clock gate, which
+// opens only for a report, a step still pending, a line pulse or rst_n.
 module rqc_iq_tone #(
     parameter integer VALUE_W = `RQC_ACQ_ACC_W,
     parameter integer SUM_W   = `RQC_STATS_IQ_SUM_W,
@@ -11,6 +12,8 @@ module rqc_iq_tone #(
 ) (
     input  wire               clk,
     input  wire               rst_n,
+    input  wire               core_rst_n,
+    input  wire               test_mode,
     // report
     input  wire               good,
     input  wire               shot,
@@ -45,6 +48,47 @@ module rqc_iq_tone #(
   wire [SUM_W-1:0] bank_q[0:1];
   wire [SUM_W-1:0] closed_i;
   wire [SUM_W-1:0] closed_q;
+  wire [3:0] bank_pending;
+  wire [1:0] closed_pending;
+
+  // Clock gates
+  wire resets = !rst_n || !core_rst_n;
+  wire bank_en = good || good_reg || |bank_pending || fold || clear || resets;
+  wire fold_en = fold || resets;
+  wire closed_en = add || take || fix || |closed_pending || resets;
+  wire snap_en = take || resets;
+  wire bank_clk;
+  wire fold_clk;
+  wire closed_clk;
+  wire snap_clk;
+
+  rqc_clock_gate u_bank_gate (
+      .clk    (clk),
+      .en     (bank_en),
+      .test_en(test_mode),
+      .gclk   (bank_clk)
+  );
+
+  rqc_clock_gate u_fold_gate (
+      .clk    (clk),
+      .en     (fold_en),
+      .test_en(test_mode),
+      .gclk   (fold_clk)
+  );
+
+  rqc_clock_gate u_closed_gate (
+      .clk    (clk),
+      .en     (closed_en),
+      .test_en(test_mode),
+      .gclk   (closed_clk)
+  );
+
+  rqc_clock_gate u_snap_gate (
+      .clk    (clk),
+      .en     (snap_en),
+      .test_en(test_mode),
+      .gclk   (snap_clk)
+  );
 
   // Registered report
   always @(posedge clk) begin
@@ -53,6 +97,9 @@ module rqc_iq_tone #(
     end else begin
       good_reg <= good;
     end
+  end
+
+  always @(posedge bank_clk) begin
     if (good) begin
       shot_reg    <= shot;
       value_i_reg <= value_i;
@@ -72,27 +119,29 @@ module rqc_iq_tone #(
           .VALUE_W(VALUE_W),
           .SUM_W  (SUM_W)
       ) u_sum_i (
-          .clk    (clk),
+          .clk    (bank_clk),
           .rst_n  (rst_n),
           .add    (bank_add),
           .restart(bank_restart),
           .value  (value_i_reg),
-          .sum    (bank_i[p])
+          .sum    (bank_i[p]),
+          .pending(bank_pending[2*p])
       );
 
       rqc_iq_acc #(
           .VALUE_W(VALUE_W),
           .SUM_W  (SUM_W)
       ) u_sum_q (
-          .clk    (clk),
+          .clk    (bank_clk),
           .rst_n  (rst_n),
           .add    (bank_add),
           .restart(bank_restart),
           .value  (value_q_reg),
-          .sum    (bank_q[p])
+          .sum    (bank_q[p]),
+          .pending(bank_pending[2*p+1])
       );
 
-      always @(posedge clk) begin
+      always @(posedge bank_clk) begin
         if (!rst_n) begin
           bank_windows_reg[p] <= {COUNT_W{1'b0}};
         end else if (bank_restart) begin
@@ -105,7 +154,7 @@ module rqc_iq_tone #(
   endgenerate
 
   // Fold copy of the bank a marker closes
-  always @(posedge clk) begin
+  always @(posedge fold_clk) begin
     if (!rst_n) begin
       fold_i_reg       <= {SUM_W{1'b0}};
       fold_q_reg       <= {SUM_W{1'b0}};
@@ -121,7 +170,7 @@ module rqc_iq_tone #(
   rqc_iq_fold #(
       .SUM_W(SUM_W)
   ) u_closed_i (
-      .clk              (clk),
+      .clk              (closed_clk),
       .rst_n            (rst_n),
       .restart          (take),
       .add              (add),
@@ -129,13 +178,14 @@ module rqc_iq_tone #(
       .reduce_other_base(fix_from_snapshot),
       .base             (snap_i),
       .operand          (fold_i_reg),
-      .sum              (closed_i)
+      .sum              (closed_i),
+      .pending          (closed_pending[0])
   );
 
   rqc_iq_fold #(
       .SUM_W(SUM_W)
   ) u_closed_q (
-      .clk              (clk),
+      .clk              (closed_clk),
       .rst_n            (rst_n),
       .restart          (take),
       .add              (add),
@@ -143,12 +193,13 @@ module rqc_iq_tone #(
       .reduce_other_base(fix_from_snapshot),
       .base             (snap_q),
       .operand          (fold_q_reg),
-      .sum              (closed_q)
+      .sum              (closed_q),
+      .pending          (closed_pending[1])
   );
 
   wire [COUNT_W-1:0] windows_base = fix_from_snapshot ? snap_windows : closed_windows_reg;
 
-  always @(posedge clk) begin
+  always @(posedge closed_clk) begin
     if (!rst_n) begin
       closed_windows_reg <= {COUNT_W{1'b0}};
     end else if (take) begin
@@ -161,7 +212,7 @@ module rqc_iq_tone #(
   end
 
   // Snapshot
-  always @(posedge clk) begin
+  always @(posedge snap_clk) begin
     if (!rst_n) begin
       snap_i       <= {SUM_W{1'b0}};
       snap_q       <= {SUM_W{1'b0}};

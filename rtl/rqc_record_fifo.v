@@ -10,6 +10,8 @@ module rqc_record_fifo #(
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
+    input  wire                       core_rst_n,
+    input  wire                       test_mode,
     input  wire                       wr_en,
     input  wire [          WIDTH-1:0] wr_data,
     output wire [          WIDTH-1:0] rd_data,
@@ -24,11 +26,23 @@ module rqc_record_fifo #(
   reg [PTR_W-1:0] tail;
   reg refresh_reg;
 
+  // The records and the read data register only take an edge for a write or
+  // a read
+  wire records_en = wr_en || refresh_reg || !core_rst_n || !rst_n;
+  wire records_clk;
+
+  rqc_clock_gate u_records_gate (
+      .clk    (clk),
+      .en     (records_en),
+      .test_en(test_mode),
+      .gclk   (records_clk)
+  );
+
   rqc_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_records (
-      .clk    (clk),
+      .clk    (records_clk),
       .rd_en  (refresh_reg),
       .rd_addr(head),
       .rd_data(rd_data),

@@ -13,6 +13,7 @@ module rqc_record_stage #(
 ) (
     input  wire                              clk,
     input  wire                              clear_n,
+    input  wire                              test_mode,
     input  wire [                INPUTS-1:0] in_valid,
     input  wire [          INPUTS*WIDTH-1:0] in_data,
     input  wire [INPUTS*$clog2(DEPTH+1)-1:0] in_rank,
@@ -44,7 +45,18 @@ module rqc_record_stage #(
     end
   end
 
-  always @(posedge clk) begin
+  // Entries, clocked only in a cycle with arrivals
+  wire entry_en = |in_valid || !clear_n;
+  wire entry_clk;
+
+  rqc_clock_gate u_entry_gate (
+      .clk    (clk),
+      .en     (entry_en),
+      .test_en(test_mode),
+      .gclk   (entry_clk)
+  );
+
+  always @(posedge entry_clk) begin
     for (j = 0; j < DEPTH; j = j + 1) begin
       for (i = 0; i < INPUTS; i = i + 1) begin
         if (in_valid[i] && slot[i] == j[PTR_W-1:0]) begin

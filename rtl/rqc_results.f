@@ -1,3 +1,4 @@
+rtl/rqc_clock_gate.v
 rtl/rqc_ram_sp.v
 rtl/rqc_ram_1r1w.v
 rtl/rqc_record_stage.v

@@ -6,7 +6,8 @@
 // builds its record in that cycle, records are registered, stage in tone order
 // and drain one a cycle into the record FIFO. Closed shots feed the excited
 // counts and the histogram, windows feed the IQ sums, and the host reads all
-// of them as one snapshot taken at a shot boundary.
+// of them as one snapshot taken at a shot boundary. Every large register group
+// sits behind a clock gate that opens only for the requests that change it.
 module rqc_results #(
     parameter integer RECORD_DEPTH = `RQC_RECORD_DEPTH,
     parameter integer STAGE_DEPTH  = RECORD_DEPTH,
@@ -16,6 +17,7 @@ module rqc_results #(
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire                                      core_rst_n,
+    input  wire                                      test_mode,
     // readout
     input  wire [               `RQC_NUM_QUBITS-1:0] res_valid,
     input  wire [               `RQC_NUM_QUBITS-1:0] res_bit,
@@ -91,7 +93,17 @@ module rqc_results #(
   reg [QUBITS-1:0] result_late;
   reg [QUBITS-1:0] result_gap;
 
-  always @(posedge clk) begin
+  wire result_en = |res_valid || !core_rst_n || !rst_n;
+  wire result_clk;
+
+  rqc_clock_gate u_result_gate (
+      .clk    (clk),
+      .en     (result_en),
+      .test_en(test_mode),
+      .gclk   (result_clk)
+  );
+
+  always @(posedge result_clk) begin
     for (q = 0; q < QUBITS; q = q + 1) begin
       if (!core_rst_n) begin
         result_seq[q]  <= {SEQ_W{1'b0}};
@@ -121,13 +133,34 @@ module rqc_results #(
   // closed count is the smaller line count. The difference stays small, which
   // keeps the comparison right across the wrap. SHOT_COUNT follows the line
   // counts a cycle later, so the markers only reach a 32-bit increment.
+  // The counts only move with a marker or a reset, and SHOT_COUNT in the
+  // cycle after, so their gate stays open for one cycle after either.
   reg [SHOTS_W-1:0] line_shots[0:LINES-1];
   reg [SHOTS_W-1:0] shot_count;
+  reg shots_moved_reg;
 
   wire [SHOTS_W-1:0] line_difference = line_shots[0] - line_shots[1];
   wire [SHOTS_W-1:0] closed = line_difference[SHOTS_W-1] ? line_shots[0] : line_shots[1];
+  wire shots_move = |res_marker || !core_rst_n || !rst_n;
+  wire shots_en = shots_move || shots_moved_reg;
+  wire shots_clk;
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      shots_moved_reg <= 1'b1;
+    end else begin
+      shots_moved_reg <= shots_move;
+    end
+  end
+
+  rqc_clock_gate u_shots_gate (
+      .clk    (clk),
+      .en     (shots_en),
+      .test_en(test_mode),
+      .gclk   (shots_clk)
+  );
+
+  always @(posedge shots_clk) begin
     if (!rst_n) begin
       line_shots[0] <= {SHOTS_W{1'b0}};
       line_shots[1] <= {SHOTS_W{1'b0}};
@@ -151,7 +184,7 @@ module rqc_results #(
   reg [ LINES-1:0] open_parity_reg;
   reg [QUBITS-1:0] ahead;
 
-  always @(posedge clk) begin
+  always @(posedge shots_clk) begin
     if (!rst_n || !core_rst_n) begin
       open_parity_reg <= {LINES{1'b0}};
     end else begin
@@ -202,9 +235,15 @@ module rqc_results #(
   // path.
   localparam integer DROP_COUNT_W = $clog2(QUBITS + 1);
 
+  // The counter sits behind its own gate, which only opens in the cycle after
+  // a drop, so its adder sees new operands only then.
   reg [QUBITS-1:0] drop_reg;
+  reg drop_any_reg;
   reg [DROP_COUNT_W-1:0] drop_count;
   reg [`RQC_RES_DROPS_W-1:0] record_drops;
+
+  wire [QUBITS-1:0] drops_now = {QUBITS{core_rst_n}} & res_valid & res_first & ~res_credit;
+  wire drops_clk;
 
   always @(*) begin : drops
     drop_count = {DROP_COUNT_W{1'b0}};
@@ -216,9 +255,26 @@ module rqc_results #(
   always @(posedge clk) begin
     if (!rst_n) begin
       drop_reg     <= {QUBITS{1'b0}};
+      drop_any_reg <= 1'b0;
+    end else begin
+      drop_reg     <= drops_now;
+      drop_any_reg <= |drops_now;
+    end
+  end
+
+  wire drops_en = drop_any_reg || !core_rst_n || !rst_n;
+
+  rqc_clock_gate u_drops_gate (
+      .clk    (clk),
+      .en     (drops_en),
+      .test_en(test_mode),
+      .gclk   (drops_clk)
+  );
+
+  always @(posedge drops_clk) begin
+    if (!rst_n) begin
       record_drops <= {`RQC_RES_DROPS_W{1'b0}};
     end else begin
-      drop_reg <= {QUBITS{core_rst_n}} & res_valid & res_first & ~res_credit;
       record_drops <= record_drops + {{(`RQC_RES_DROPS_W - DROP_COUNT_W) {1'b0}}, drop_count};
     end
   end
@@ -245,6 +301,16 @@ module rqc_results #(
     end
   end
 
+  wire build_en = |build_valid || !core_rst_n || !rst_n;
+  wire build_clk;
+
+  rqc_clock_gate u_build_gate (
+      .clk    (clk),
+      .en     (build_en),
+      .test_en(test_mode),
+      .gclk   (build_clk)
+  );
+
   always @(posedge clk) begin
     if (!core_rst_n) begin
       build_valid_reg <= {QUBITS{1'b0}};
@@ -253,6 +319,9 @@ module rqc_results #(
       build_valid_reg <= build_valid;
       build_count_reg <= build_count;
     end
+  end
+
+  always @(posedge build_clk) begin
     if (build_valid != {QUBITS{1'b0}}) begin
       build_rank_reg <= build_rank;
     end
@@ -276,7 +345,8 @@ module rqc_results #(
       .WIDTH (STAGED_W)
   ) u_stage (
       .clk      (clk),
-      .clear_n  (core_rst_n),
+      .clear_n  (rst_n && core_rst_n),
+      .test_mode(test_mode),
       .in_valid (build_valid_reg),
       .in_data  (build_data_reg),
       .in_rank  (build_rank_reg),
@@ -317,13 +387,15 @@ module rqc_results #(
       .DEPTH(DEPTH),
       .WIDTH(REC_W)
   ) u_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (drain),
-      .wr_data(record),
-      .rd_data(head_record),
-      .pop    (pop),
-      .count  (held)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .core_rst_n(core_rst_n),
+      .test_mode (test_mode),
+      .wr_en     (drain),
+      .wr_data   (record),
+      .rd_data   (head_record),
+      .pop       (pop),
+      .count     (held)
   );
 
   // Credits: free entries less the records still owed to issued windows
@@ -370,7 +442,19 @@ module rqc_results #(
     end
   endgenerate
 
-  always @(posedge clk) begin
+  // Register bus state, HIST_CFG included, changes only in a request cycle or
+  // the cycle after
+  wire bus_en = rb_res_req || request_reg || !core_rst_n || !rst_n;
+  wire bus_clk;
+
+  rqc_clock_gate u_bus_gate (
+      .clk    (clk),
+      .en     (bus_en),
+      .test_en(test_mode),
+      .gclk   (bus_clk)
+  );
+
+  always @(posedge bus_clk) begin
     if (!rst_n) begin
       hist_cfg_reg <= {HIST_CFG_W{1'b0}};
     end else if (hist_cfg_write) begin
@@ -418,6 +502,7 @@ module rqc_results #(
       .clk           (clk),
       .rst_n         (rst_n),
       .core_rst_n    (core_rst_n),
+      .test_mode     (test_mode),
       .res_valid     (res_valid),
       .res_bit       (res_bit),
       .res_ahead     (ahead),
@@ -462,6 +547,8 @@ module rqc_results #(
   ) u_histogram (
       .clk        (clk),
       .rst_n      (rst_n),
+      .core_rst_n (core_rst_n),
+      .test_mode  (test_mode),
       .upd_valid  (hist_valid),
       .upd_token  (hist_token),
       .upd_bin    (hist_bin),
@@ -489,6 +576,7 @@ module rqc_results #(
       .clk            (clk),
       .rst_n          (rst_n),
       .core_rst_n     (core_rst_n),
+      .test_mode      (test_mode),
       .res_valid      (res_valid),
       .res_late       (res_late),
       .res_gap        (res_gap),
@@ -515,6 +603,9 @@ module rqc_results #(
     end else begin
       request_reg <= rb_res_req;
     end
+  end
+
+  always @(posedge bus_clk) begin
     if (rb_res_req) begin
       request_empty <= held == {COUNT_W{1'b0}};
       hist_read_reg <= hist_read;
@@ -584,6 +675,9 @@ module rqc_results #(
     end else begin
       rb_res_ack <= request_reg;
     end
+  end
+
+  always @(posedge bus_clk) begin
     if (request_reg) begin
       rb_res_rdata <= rb_we ? 64'd0 : read_data;
     end

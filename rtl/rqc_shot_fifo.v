@@ -15,6 +15,8 @@ module rqc_shot_fifo #(
 ) (
     input  wire               clk,
     input  wire               rst_n,
+    input  wire               core_rst_n,
+    input  wire               test_mode,
     input  wire               push,
     input  wire [  WIDTH-1:0] push_bits,
     input  wire               pop,
@@ -52,7 +54,18 @@ module rqc_shot_fifo #(
   wire [LOST_W-1:0] lost_left = truncate_total[LOST_W-1:0] - {{(LOST_W - HELD_W) {1'b0}}, held_reg};
   wire [LOST_W-1:0] lost_truncated = truncate_held ? {LOST_W{1'b0}} : lost_left;
 
-  always @(posedge clk) begin
+  // Storage, clocked only for a push
+  wire entry_en = push || !core_rst_n || !rst_n;
+  wire entry_clk;
+
+  rqc_clock_gate u_entry_gate (
+      .clk    (clk),
+      .en     (entry_en),
+      .test_en(test_mode),
+      .gclk   (entry_clk)
+  );
+
+  always @(posedge entry_clk) begin
     if (push_keep && !truncate) begin
       entry[tail_reg] <= push_bits;
     end

@@ -19,6 +19,7 @@ module rqc_shot_stats #(
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      core_rst_n,
+    input  wire                      test_mode,
     // readout
     input  wire [        QUBITS-1:0] res_valid,
     input  wire [        QUBITS-1:0] res_bit,
@@ -160,6 +161,8 @@ module rqc_shot_stats #(
       ) u_fifo (
           .clk           (clk),
           .rst_n         (rst_n),
+          .core_rst_n    (core_rst_n),
+          .test_mode     (test_mode),
           .push          (push_reg[g]),
           .push_bits     (push_bits_reg[TONES*g+:TONES]),
           .pop           (pair_pop),
@@ -264,8 +267,19 @@ module rqc_shot_stats #(
     end
   end
 
-  // Boundary, in two steps unless quiet
-  always @(posedge clk) begin
+  // Boundary, in two steps unless quiet. These registers only load while a
+  // request is in progress.
+  wire boundary_en = state_reg != SNAP_IDLE || !core_rst_n || !rst_n;
+  wire boundary_clk;
+
+  rqc_clock_gate u_boundary_gate (
+      .clk    (clk),
+      .en     (boundary_en),
+      .test_en(test_mode),
+      .gclk   (boundary_clk)
+  );
+
+  always @(posedge boundary_clk) begin
     if (settle_due) begin
       target_reg <= line0;
     end else if (arm) begin
@@ -323,16 +337,10 @@ module rqc_shot_stats #(
   always @(posedge clk) begin
     if (!rst_n) begin
       token_pending_reg <= 1'b0;
-      popped_reg        <= {COUNT_W{1'b0}};
-    end else begin
-      if ((arm && quiet) || state_reg == SNAP_ARM) begin
-        token_pending_reg <= 1'b1;
-      end else if (load_token) begin
-        token_pending_reg <= 1'b0;
-      end
-      if (pair_pop) begin
-        popped_reg <= popped_reg + ONE;
-      end
+    end else if ((arm && quiet) || state_reg == SNAP_ARM) begin
+      token_pending_reg <= 1'b1;
+    end else if (load_token) begin
+      token_pending_reg <= 1'b0;
     end
   end
 
@@ -368,62 +376,97 @@ module rqc_shot_stats #(
   assign hist_token = s_token_reg;
   assign hist_copy  = live_copy_reg;
 
-  // Counts of the live interval, moved to the snapshot by the token
+  // Counts of the live interval, moved to the snapshot by the token. The live
+  // counts and popped_reg only change with a shot in S or a pair to pop, and
+  // the snapshot words only with the token in S, so each set has its gate.
+  localparam integer EXCITED_W = STATS_QUBITS * COUNT_W;
+
   wire token_go = s_go && s_token_reg;
   wire shot_go = s_go && !s_token_reg && !s_lost_reg;
   wire lost_go = s_go && s_drop;
 
   reg [COUNT_W-1:0] live_counted_reg;
   reg [COUNT_W-1:0] live_lost_reg;
+  reg [EXCITED_W-1:0] live_excited_reg;
+  reg [EXCITED_W-1:0] snap_excited_reg;
+
+  wire live_en = s_valid_reg || head_valid == {LINES{1'b1}} || !core_rst_n || !rst_n;
+  wire snap_en = (s_valid_reg && s_token_reg) || !core_rst_n || !rst_n;
+  wire live_clk;
+  wire snap_clk;
+
+  rqc_clock_gate u_live_gate (
+      .clk    (clk),
+      .en     (live_en),
+      .test_en(test_mode),
+      .gclk   (live_clk)
+  );
+
+  rqc_clock_gate u_snap_gate (
+      .clk    (clk),
+      .en     (snap_en),
+      .test_en(test_mode),
+      .gclk   (snap_clk)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      live_copy_reg    <= 1'b0;
-      live_counted_reg <= {COUNT_W{1'b0}};
-      live_lost_reg    <= {COUNT_W{1'b0}};
-      snap_end         <= {COUNT_W{1'b0}};
-      snap_counted     <= {COUNT_W{1'b0}};
-      snap_lost        <= {COUNT_W{1'b0}};
+      live_copy_reg <= 1'b0;
     end else if (token_go) begin
-      live_copy_reg    <= !live_copy_reg;
+      live_copy_reg <= !live_copy_reg;
+    end
+  end
+
+  always @(posedge live_clk) begin
+    if (!rst_n) begin
+      popped_reg       <= {COUNT_W{1'b0}};
       live_counted_reg <= {COUNT_W{1'b0}};
       live_lost_reg    <= {COUNT_W{1'b0}};
-      snap_end         <= target_reg;
-      snap_counted     <= live_counted_reg;
-      snap_lost        <= live_lost_reg;
+      live_excited_reg <= {EXCITED_W{1'b0}};
     end else begin
-      if (shot_go) begin
-        live_counted_reg <= live_counted_reg + ONE;
+      if (pair_pop) begin
+        popped_reg <= popped_reg + ONE;
       end
-      if (lost_go) begin
-        live_lost_reg <= live_lost_reg + ONE;
+      if (token_go) begin
+        live_counted_reg <= {COUNT_W{1'b0}};
+        live_lost_reg    <= {COUNT_W{1'b0}};
+        live_excited_reg <= {EXCITED_W{1'b0}};
+      end else begin
+        if (shot_go) begin
+          live_counted_reg <= live_counted_reg + ONE;
+        end
+        if (lost_go) begin
+          live_lost_reg <= live_lost_reg + ONE;
+        end
+        for (q = 0; q < STATS_QUBITS; q = q + 1) begin
+          if (shot_go && s_bits_reg[q]) begin
+            live_excited_reg[COUNT_W*q+:COUNT_W] <= live_excited_reg[COUNT_W*q+:COUNT_W] + ONE;
+          end
+        end
       end
     end
   end
 
-  // Excited counts, for the qubits with statistics
+  always @(posedge snap_clk) begin
+    if (!rst_n) begin
+      snap_end         <= {COUNT_W{1'b0}};
+      snap_counted     <= {COUNT_W{1'b0}};
+      snap_lost        <= {COUNT_W{1'b0}};
+      snap_excited_reg <= {EXCITED_W{1'b0}};
+    end else if (token_go) begin
+      snap_end         <= target_reg;
+      snap_counted     <= live_counted_reg;
+      snap_lost        <= live_lost_reg;
+      snap_excited_reg <= live_excited_reg;
+    end
+  end
+
+  // Excited counts read zero for the qubits without statistics
   generate
-    for (g = 0; g < QUBITS; g = g + 1) begin : g_excited
-      if (g < STATS_QUBITS) begin : g_count
-        reg [COUNT_W-1:0] live_excited_reg;
-        reg [COUNT_W-1:0] snap_excited_reg;
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            live_excited_reg <= {COUNT_W{1'b0}};
-            snap_excited_reg <= {COUNT_W{1'b0}};
-          end else if (token_go) begin
-            live_excited_reg <= {COUNT_W{1'b0}};
-            snap_excited_reg <= live_excited_reg;
-          end else if (shot_go && s_bits_reg[g]) begin
-            live_excited_reg <= live_excited_reg + ONE;
-          end
-        end
-
-        assign snap_excited[COUNT_W*g+:COUNT_W] = snap_excited_reg;
-      end else begin : g_none
-        assign snap_excited[COUNT_W*g+:COUNT_W] = {COUNT_W{1'b0}};
-      end
+    if (STATS_QUBITS < QUBITS) begin : g_unused
+      assign snap_excited = {{((QUBITS - STATS_QUBITS) * COUNT_W) {1'b0}}, snap_excited_reg};
+    end else begin : g_all
+      assign snap_excited = snap_excited_reg;
     end
   endgenerate
 
