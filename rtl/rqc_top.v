@@ -675,6 +675,7 @@ module rqc_top #(
       .clk            (clk),
       .rst_n          (rst_n),
       .core_rst_n     (core_rst_n),
+      .test_mode      (test_mode),
       .res_valid      (res_valid),
       .res_bit        (res_bit),
       .res_late       (res_late),
