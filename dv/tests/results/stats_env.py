@@ -58,7 +58,7 @@ class StatsBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        Clock(dut.clk, 10, unit="ns").start(start_high=False)
         self._idle()
         dut.rb_res_req.value = 0
         dut.rb_we.value = 0
@@ -67,6 +67,7 @@ class StatsBench:
         dut.rb_wstrb.value = 0
         dut.credit_take.value = 0
         dut.version.value = 0
+        dut.test_mode.value = 0
         dut.rst_n.value = 0
         dut.core_rst_n.value = 0
         for _ in range(3):

@@ -1,5 +1,6 @@
 RESULTS_CHECKERS := dv/checkers/rqc_results_chk.sv dv/checkers/rqc_shot_stats_chk.sv \
-	dv/checkers/rqc_histogram_chk.sv dv/checkers/rqc_results_cover.sv
+	dv/checkers/rqc_histogram_chk.sv dv/checkers/rqc_results_cover.sv \
+	dv/checkers/rqc_gated_clock_chk.sv dv/checkers/rqc_gate_group_chk.sv dv/checkers/rqc_results_gate_twin.sv
 
 TESTS += results
 results_TOP := rqc_results

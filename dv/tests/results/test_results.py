@@ -97,7 +97,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        Clock(dut.clk, 10, unit="ns").start(start_high=False)
         self.idle_inputs()
         dut.rst_n.value = 0
         dut.core_rst_n.value = 0
@@ -112,7 +112,7 @@ class Bench:
         dut = self.dut
         for name in ("res_valid", "res_bit", "res_late", "res_gap", "res_time", "res_first",
                      "res_mask", "res_credit", "res_shot", "res_marker", "res_marker_shot", "credit_take",
-                     "rb_res_req", "rb_we", "rb_addr"):
+                     "rb_res_req", "rb_we", "rb_addr", "test_mode", "res_i", "res_q"):
             getattr(dut, name).value = 0
         # the core runs, so no snapshot boundary is moved by a drained block
         dut.core_state.value = CORE_RUNNING
