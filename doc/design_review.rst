@@ -391,3 +391,42 @@ unit testbench as one-off cases, which are not in the suite.
        the gate enables as clock-gating checks.
      - Not yet run: ``make pnr UNIT=rqc_calib_bank``, ``rqc_host_port`` and
        ``rqc_classical`` after the gates
+   * - ``rst_n`` is low for one cycle while no marker passes. The gate of the
+       results shot counts was planned to open for a marker, a core reset
+       and the cycle after either, with SHOT_COUNT following the closed
+       count a cycle later. If SHOT_COUNT had no reset of its own, the line
+       counts would clear at that edge and SHOT_COUNT would keep its old
+       value behind the shut gate until the next marker.
+     - Data corruption under that condition
+     - Not a fault as built, because SHOT_COUNT resets with ``rst_n`` at the
+       same edge. The flag that holds the gate open for the cycle after a
+       marker or a core reset now also takes ``rst_n`` and resets to one,
+       and a helper assertion states that SHOT_COUNT equals the closed count
+       whenever that flag is low.
+     - ``make formal`` (``rqc_gate_results``, with both resets free);
+       ``results``: the shots twin in every test
+   * - The results gate plan claimed about 19,000 gated bits of about
+       19,800, counted before the IQ sums gained their parity banks, fold
+       copies and closed sums, so the block's idle budget could not be
+       checked from it.
+     - Proof gap
+     - Recounted with Yosys on the full-size unit after the gates: 25,550
+       flop bits, of which 25,111 are behind results' own gates and 439 stay
+       on ``clk`` (listed under Gates in results in the microarchitecture
+       notes). The block's idle figures come from the idle-activity test,
+       whose flop table takes every results gate as a domain of its own.
+     - ``make test-top_power`` after ``make flop-domains``, not run on this
+       branch
+   * - Results gate enables that are a request of the same cycle come from
+       other units: ``res_valid`` and ``res_marker`` from the readout's
+       report registers, ``rb_res_req`` from the host port's request
+       register, and the window-with-credit and good-window terms built
+       from them. Such an enable has less time than a data pin.
+     - Timing risk
+     - Every such enable is an OR or AND of those output registers with no
+       arithmetic in front, and every enable inside results that could have
+       come from a compare (histogram stage and banks, the snapshot
+       boundary, the banks' pending steps) uses a registered superset
+       instead. The histogram banks open for any valid pipeline stage, the
+       sweep or a host read rather than for each bank's select.
+     - Not yet run: ``make pnr UNIT=rqc_results`` after the gates

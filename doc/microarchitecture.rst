@@ -1467,3 +1467,98 @@ that the gate is open for every write, select, push and reset. The bound
 checker ``rqc_gate_group_chk`` repeats both properties for each gate in every
 simulation that includes the unit's gate checkers, and also counts the gated
 edges against the enable.
+
+Gates in results
+~~~~~~~~~~~~~~~~
+
+Results holds about 25,500 flop bits, and nearly all of them keep their value
+while the block idles: the IQ sums, the record staging ring and FIFO, the
+excited counts and the snapshot copies. Each group sits behind its own
+``rqc_clock_gate`` in the module that owns it. An enable is an OR of
+registers and at most one request of the same cycle, which is itself a
+readout or register-bus output register (``res_valid``, ``res_marker``,
+``rb_res_req``) with a few gates in front. Every enable is also high while
+either reset is applied, as the specification asks of every gate, so the
+table leaves the resets out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Registers behind it
+     - Enable
+   * - ``u_result_gate``
+     - the 16 result registers
+     - any ``res_valid``
+   * - ``u_shots_gate``
+     - line counts, SHOT_COUNT, open-shot parities
+     - a marker or a reset, in its cycle and the next (SHOT_COUNT follows a
+       cycle later)
+   * - ``u_build_gate``
+     - built records and their ranks
+     - any ``build_valid``
+   * - ``u_stage.u_entry_gate``
+     - the staging ring's entries
+     - any record arriving
+   * - ``u_fifo.u_records_gate``
+     - the record FIFO (32 x 128 in flops) and its read register
+     - a write or ``refresh_reg``
+   * - ``u_drops_gate``
+     - RECORD_DROPS
+     - ``drop_any_reg``, the registered OR of last cycle's drops
+   * - ``u_bus_gate``
+     - HIST_CFG, the read data register and the request flags it loads
+     - ``rb_res_req`` or ``request_reg``
+   * - ``u_shot_stats.u_live_gate``
+     - live excited counts, COUNTED and LOST of the live interval,
+       ``popped_reg``
+     - ``s_valid_reg``, or both shot queues holding a head
+   * - ``u_shot_stats.u_snap_gate``
+     - the snapshot's excited counts, END, COUNTED and LOST
+     - the token in stage S
+   * - ``u_shot_stats.u_boundary_gate``
+     - the snapshot boundary registers
+     - a request in progress (state not idle)
+   * - ``u_fifo.u_entry_gate`` of each shot queue
+     - the queue's 16 entries of shot bits
+     - ``push_reg``
+   * - ``u_histogram.u_stage_gate``
+     - stage A, B and C data of the histogram pipeline
+     - ``upd_valid``, ``a_valid_reg`` or ``b_valid_reg``
+   * - ``u_histogram.u_ram_gate``
+     - the four histogram banks (their macros' clocks and read hold
+       registers)
+     - ``a_valid_reg``, ``c_valid_reg``, ``sweep_busy``, a host read, or a
+       read in the cycle before
+   * - ``u_bank_gate`` of each tone
+     - the report register and both parity banks
+     - a report, ``good_reg``, a bank step pending, a fold or a bank
+       restart
+   * - ``u_fold_gate`` of each tone
+     - the fold copy
+     - the fold pulse
+   * - ``u_closed_gate`` of each tone
+     - the closed sums
+     - a fold add, a take, the core-reset correction or a step pending
+   * - ``u_snap_gate`` of each tone
+     - the IQ snapshot
+     - a take
+
+What stays on ``clk`` in results is about 440 bits, all control state that
+either loads every cycle or is too small to pay for a gate: the valid flags
+of the record build, staging and histogram stages, the staging and FIFO
+pointers and counts, the shot queues' pointers, held and lost counts, the
+open and next shot bits and the bits queued at a marker, the snapshot state
+machine with its captured and token flags, stage S, the IQ line pipeline
+flags and each tone's ``good_reg``, ``drop_reg``, ``credits_free``,
+``results_busy``, ``core_idle_reg``, the register-bus request and
+acknowledge, and the flags that hold a gate open for one more cycle
+(``shots_moved_reg``, ``drop_any_reg``, ``ram_read_reg``). We counted the
+bits with Yosys after ``proc``, ``flatten`` and ``memory_map`` on the full
+size, with the histogram macros and the clock-gate cell left as black boxes.
+No make target runs this count. The flop table of the idle-activity test
+(``make flop-domains``) counts each of these gates as a domain of its own.
+
+The results gates are proved like the timeline's, on the unit at a small size
+(see the formal notes), and ``dv/checkers/rqc_results_gate_twin.sv`` binds the
+same properties into every test that builds results.
