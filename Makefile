@@ -75,6 +75,7 @@ help:
 	@echo "make synth                synthesize and time the full-size design"
 	@echo "make pnr [UNIT=name]      lay out every unit, or one, and prove it equal"
 	@echo "make gate-sim             run the reset check and the Bell-state test on the synthesized netlist"
+	@echo "make gate-sim-reduced     synthesize the reduced top and run the reset check and the pulse test on it"
 	@echo "tests: $(TESTS)"
 
 # Continuous integration
@@ -298,10 +299,12 @@ SYNTH_PARAMS ?=
 rqc_top_THREADS := 1
 
 PNR_UNITS ?= rqc_host_port rqc_calib_bank rqc_classical rqc_quantum_issue \
-	rqc_timeline rqc_tone_synth rqc_flux rqc_readout rqc_results rqc_power
+	rqc_timeline rqc_event_queue rqc_tone_synth rqc_flux rqc_readout rqc_results rqc_power
 rqc_flux_PNR_PARAMS := CHANNELS=2
 rqc_tone_synth_PNR_PARAMS := TONES=4
 rqc_timeline_PNR_PARAMS := XY_LINES=1 RO_LINES=0 FLUX_CHANNELS=1 ACQ_LINES=1 QUEUE_DEPTH=4
+# One event queue alone at its full depth, since the timeline run has four
+rqc_event_queue_PNR_LIST := rtl/rqc_timeline.f
 rqc_readout_PNR_PARAMS := LINES=1 TONES=1
 rqc_results_PNR_PARAMS := RECORD_DEPTH=16 STATS_QUBITS=4
 pnr_list = $(or $($(1)_PNR_LIST),rtl/$(1).f)
@@ -373,6 +376,38 @@ gate-sim:
 	@test -f $(GATE_NETLIST) || { echo "gate-sim: $(GATE_NETLIST) is missing, run make synth first"; exit 1; }
 	@$(MAKE) --no-print-directory test-gate_top TESTCASE='$(GATE_TESTCASE)'
 
+# make gate-sim-reduced synthesizes rqc_top at the size of GATE_PARAMS
+# (dv/tests/gate/test.mk) without kept units, so logic that drives only absent
+# tones is swept away. It then runs the reset check and the short pulse test
+# on that netlist, each in a simulation of its own, so that both start from
+# unknown values. They run one after the other because each holds about 8 GB.
+GATE_REDUCED_DIR = $(BUILD)/gate/syn
+GATE_REDUCED_FILES = $(GATE_SIM_OPTIONS) $(GATE_REDUCED_DIR)/netlist.v $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS)
+gate_reduced_reset_TOP := rqc_top
+gate_reduced_reset_MODULE := test_gate
+gate_reduced_reset_FILES = $(GATE_REDUCED_FILES)
+gate_reduced_reset_START := x
+gate_reduced_reset_TIMEOUT := 14400
+gate_reduced_pulses_TOP := rqc_top
+gate_reduced_pulses_MODULE := test_gate_pulses
+gate_reduced_pulses_FILES = $(GATE_REDUCED_FILES)
+gate_reduced_pulses_START := x
+gate_reduced_pulses_TIMEOUT := 14400
+$(foreach test,gate_reduced_reset gate_reduced_pulses,$(eval $(call test_rules,$(test)))$(eval $(call model_rules,$(test))))
+
+.PHONY: gate-sim-reduced gate-synth-reduced
+
+gate-synth-reduced:
+	@rm -rf $(GATE_REDUCED_DIR)
+	@mkdir -p $(GATE_REDUCED_DIR)
+	@echo "synth rqc_top $(GATE_PARAMS)"
+	@$(call synth_run,rqc_top,rtl/rqc_top.f,$(GATE_PARAMS),$(GATE_REDUCED_DIR),) > $(GATE_REDUCED_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(GATE_REDUCED_DIR)/synth.log; exit 1; }
+
+gate-sim-reduced: gate-synth-reduced
+	@$(MAKE) --no-print-directory -j1 run-sim-gate_reduced_reset run-sim-gate_reduced_pulses
+	@$(CHECK_RESULTS) $(BUILD)/test/gate_reduced_reset/$(SIM) $(BUILD)/test/gate_reduced_pulses/$(SIM)
+
 tool-versions:
 	@for command in $(TOOL_VERSION_COMMANDS); do \
 	  tool=$${command%% *}; \
@@ -381,23 +416,30 @@ tool-versions:
 	done
 
 # Formal proofs
-# Each formal/NAME.sby runs all of its tasks. sby exits non-zero unless every
-# task proves or reaches every cover, so a failed, undecided or timed-out
-# proof fails the target.
+# Each task of formal/NAME.sby runs as a job of its own, so that it holds a
+# job slot of its own, and a file without tasks runs whole. sby exits non-zero
+# unless the task proves or reaches every cover, so a failed, undecided or
+# timed-out proof fails the target. The depth-262 cover of the commit proof
+# takes longest and starts first.
 FORMAL_PROOFS := $(patsubst formal/%.sby,%,$(sort $(wildcard formal/*.sby)))
-FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(FORMAL_PROOFS)))
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' formal/$(1).sby)
+FORMAL_RUNS := $(foreach proof,$(FORMAL_PROOFS),$(or $(addprefix $(proof).,$(call formal_tasks,$(proof))),$(proof)))
+FORMAL_FIRST ?= rqc_commit.cover
+formal_order = $(filter $(FORMAL_FIRST),$(FORMAL_RUNS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))
+FORMAL_STAMPS = $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(formal_order)))
 
 .PHONY: formal
 
 formal:
 	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(FORMAL_STAMPS)
-	@echo "formal proved: $(FORMAL_PROOFS)"
+	@echo "formal proved: $(FORMAL_RUNS)"
 
-$(BUILD)/formal/%.ok: formal/%.sby FORCE
+$(BUILD)/formal/%.ok: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "formal $*"
-	@sby -f --prefix $(BUILD)/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	@sby -f --prefix $(BUILD)/formal/$(basename $*) formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) \
+	  > $(BUILD)/formal/$*.log 2>&1 \
 	  || { grep -E 'summary: (engine|  |unreached)|DONE|ERROR' $(BUILD)/formal/$*.log; exit 1; }
 	@grep -h 'DONE' $(BUILD)/formal/$*.log
 	@touch $@

@@ -188,7 +188,7 @@ unit testbench as one-off cases, which are not in the suite.
        (``res_marker_shot``). Results files each report by it. One bit tells
        only the open shot from the next, so a window must not report before
        the marker two shots back has passed, which the specification states
-       as a programming rule (Readout).
+       as a programming rule (Shot bits).
      - ``timeline``: test_marker_shot_sweep; ``readout``: marker_shot_sweep.
        The filing in results is that unit's own test
    * - A 1,024-sample window due 5 cycles after its write is late, is
@@ -349,7 +349,7 @@ unit testbench as one-off cases, which are not in the suite.
        ``phase_inc`` had no reset, it would take the sum at that edge and
        keep it behind the shut gate, and the phase accumulators would add it
        again after the reset.
-     - High if it happened
+     - High
      - No fault in the design as written. ``phase_inc`` and ``phase_valid``
        share one reset (``rst_n`` and the core reset together), and the gate
        opens during it.
@@ -391,6 +391,16 @@ unit testbench as one-off cases, which are not in the suite.
        the gate enables as clock-gating checks.
      - Not yet run: ``make pnr UNIT=rqc_calib_bank``, ``rqc_host_port`` and
        ``rqc_classical`` after the gates
+   * - The issue FIFO's RAM is gated. It holds one word, which is read in
+       cycle ``c`` while one entry is stored, so the gate is shut in
+       ``c + 1``. If the read register loaded a cycle after the read, it
+       would keep the previous word and issue would expand that word twice.
+     - High
+     - No fault. The FIFO's RAM is built from flops, and its read register
+       loads at the edge that ends the read cycle, in which the enable (an
+       entry stored) is high.
+     - ``formal/rqc_commit_issue.sby``: a_fifo_held; ``quantum_issue`` and
+       ``cp_issue`` tests
    * - ``rst_n`` is low for one cycle while no marker passes. The gate of the
        results shot counts was planned to open for a marker, a core reset
        and the cycle after either, with SHOT_COUNT following the closed

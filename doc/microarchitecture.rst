@@ -368,6 +368,14 @@ progress. Then CURSOR_START is copied into the cursor, and ``issue_idle`` stays
 low until that copy is done. With nothing left over this takes one cycle after
 the pulse, well before the pipeline's first entry arrives.
 
+Three clock gates in issue stop registers that have nothing to do. The
+FIFO's RAM is clocked while an entry is offered or stored, the mask registers
+and issued counts while a mask write is dispatched or an operation sits in
+the lookup stage, and the lookup hold registers while a fresh lookup sits
+there. Each enable covers its registers' load conditions, and the commit
+proof in ``formal/`` shows that nothing behind a shut gate would have
+changed.
+
 A layer of one mask write and a bundle of four single-step operations takes
 six cycles at dispatch and four at expansion, so layers are sustained every
 six cycles from fetch to queue write. The first queue write follows the
@@ -1276,6 +1284,12 @@ opens during either reset so that synchronous resets reach the registers.
    * - Pulse fields, one per tone line and flux channel
      - position, start, length, amplitude and flat length of each tone
      - a passing pulse in the decided group (the fields' load condition)
+   * - Window release, one per acquisition lane
+     - the gap limits of the eight tones and the shot parity
+     - an entry released, or reset, or an honoured SYNC
+   * - Window fields, one per acquisition lane
+     - the presented window fields except the valid and gap bits
+     - a window presented in the next cycle
 
 The enable includes ``s_valid`` itself, so a queue takes a write in every
 cycle in which ``s_q_ready`` is high, even from a shut gate. What stays on
@@ -1292,7 +1306,8 @@ properties in every simulation that includes them. The two merge gates are
 not in the proof yet. The pulse fields' gate opens on the fields' own load
 condition, and for the phase present stage a bound checker asserts in every
 timeline and top-level test that a shut gate skips only loads that would
-change nothing.
+change nothing. The two window gates
+have the bound checker only, not a proof.
 
 The table counts the flip-flop bits of the full-size timeline by their clock.
 We counted them in the Yosys netlist that ``make flop-domains`` reads (after
@@ -1381,6 +1396,11 @@ still gets that second edge. The macro then sees no clock between accesses.
      - 89
      - a request while the bus is free
    * - Host port
+     - run settings in the control registers
+     - START_PC, IRQ_EN, EPOCH and RECORD_CFG
+     - 84
+     - a host write to one of them, or ``rst_n`` low
+   * - Host port
      - program and scratchpad RAMs, one gate each
      - the macros, the wrapper's read hold and the core's hold register
      - 68, 67
@@ -1441,7 +1461,8 @@ What stays on ``clk``
        register bus acknowledge
      - they open the lane gates and must see every cycle
    * - Host port
-     - CSR state, the AXI channel pointers, counts, ready and valid flags,
+     - CTRL, sticky and captured status registers, the AXI channel
+       pointers, counts, ready and valid flags,
        the burst engines (about 45 bits each), the read slots (about 40
        bits), the write merge word and the read low word (32 bits each), the
        delayed RAM selects

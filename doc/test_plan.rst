@@ -59,7 +59,8 @@ Current figures
 These figures come from a full run of ``bash .ci/run`` on a fresh clone,
 whose ``make coverage`` merged all 28 tests of the Makefile with every test
 case passing under Verilator and the three exclusions of the list applied.
-The whole CI run took 43 minutes on a shared 8-core machine.
+The whole CI run took 32 minutes and 76 CPU minutes on an 8-core machine
+that other work kept loaded to between 15 and 21 runnable jobs.
 
 .. list-table::
    :header-rows: 1
@@ -71,18 +72,14 @@ The whole CI run took 43 minutes on a shared 8-core machine.
    * - Branches
      - 1,348 of 1,350 (99.9%)
    * - Cover points of this plan
-     - 66 of 68 in that run, 68 of 68 since
+     - 68 of 68
 
 The two branches missed are in ``rqc_shot_stats.v`` (lines 252 and 253).
-In that run two cover points of the queue, ``cp_timeline_last_on_time`` and
-``cp_timeline_late_order``, were not hit because their checker was still
-bound to a register that the queue no longer has, and ``cp_results_shot_close``
-was bound the same way to a missing name and counted every cycle. All three
-were bound again to the current signals, and a coverage run of the timeline
-and results tests then hit the first two 30 and 199 times. ``make lint`` now
-refuses such a binding. The rarest cover points are hit once (the four
-calibration bank points, each by one directed case), so a change to those
-tests can lose them.
+Every cover point was hit. The checkers bind cover points by signal name,
+and ``make lint`` refuses a binding to a name that the unit does not have,
+which once left two queue points unhit. The rarest cover points are hit once
+(``cp_calib_write_held`` and ``cp_calib_write_at_copy_start``, each by one
+directed case), so a change to those tests can lose them.
 
 Host port
 ---------
@@ -621,6 +618,11 @@ Top level
      - ``top: bell_state``
    * - Active reset with uneven measurement counts on one line
      - ``top: active_reset``
+   * - One XY pulse, one flux pulse and one measurement, with only the words
+       they use loaded, at full size and on the reduced top from unknown
+       values
+     - ``gate_pulses: pulse_flux_window``,
+       ``gate_pulses_reduced: pulse_flux_window``
    * - RUN right after COMMIT, and a core reset and restart during the copy,
        play the new version
      - ``top_review: run_written_during_commit``, ``core_reset_during_commit``
@@ -831,8 +833,8 @@ The host clears ERR and SAT before each follow-on RUN.
 Every DAC word from SYNC to the drained block is compared, through the gaps
 between programs, with the result registers, records, every scratchpad word,
 ERR, SAT, HALT_INFO, LATE_INFO (zero while no late event has been seen since
-``rst_n``), ERR_INFO, the lane late and unresolved counts, the start counts
-of ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
+``rst_n``), ERR_INFO, the lane late and unresolved counts, the starts each
+program adds to ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
 show its old or its new held value for up to four cycles after the write.
 The specification does not fix the cycle in which each kind of event reaches
 ERR_INFO, so the model gives every event a span of cycles (from the entry
@@ -881,6 +883,9 @@ SYNC to the end and every record is compared bit-exact with the model, as in
 the random programs, and each record's version must also lie between the
 VERSION reads around its time.
 
-``make test-commit-full`` runs 2,000 commits in ``SHARDS`` runs (the number
-of cores by default), each in ``build/long/commit/shard-N`` with its first
-commit number as its seed.
+``make test-commit-full`` runs 2,000 commits as 40 runs of 50
+(``COMMIT_PIECE``), at most ``SHARDS`` at once (the number of cores by
+default), each in ``build/long/commit/shard-N`` with its first commit number
+as its seed. A run keeps every DAC word it captured until the end, so longer
+runs would need more memory: 40 commits peaked at 0.66 GB and took 4
+minutes.
