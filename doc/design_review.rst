@@ -420,13 +420,11 @@ unit testbench as one-off cases, which are not in the suite.
        copies and closed sums, so the block's idle budget could not be
        checked from it.
      - Proof gap
-     - Recounted with Yosys on the full-size unit after the gates: 25,550
-       flop bits, of which 25,111 are behind results' own gates and 439 stay
-       on ``clk`` (listed under Gates in results in the microarchitecture
-       notes). The block's idle figures come from the idle-activity test,
-       whose flop table takes every results gate as a domain of its own.
-     - ``make test-top_power`` after ``make flop-domains``, not run on this
-       branch
+     - Recounted after the gates from the flop table: 25,551 flop bits,
+       of which 25,247 are behind results' own gates and 304 stay on
+       ``clk`` (listed under Gates in results in the microarchitecture
+       notes). No results gate opens in the idle stretch.
+     - ``make flop-domains``, then ``make test-top_power`` (3 passed)
    * - Results gate enables that are a request of the same cycle come from
        other units: ``res_valid`` and ``res_marker`` from the readout's
        report registers, ``rb_res_req`` from the host port's request

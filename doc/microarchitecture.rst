@@ -1492,7 +1492,7 @@ edges against the enable.
 Gates in results
 ~~~~~~~~~~~~~~~~
 
-Results holds about 25,500 flop bits, and nearly all of them keep their value
+Results holds 25,551 flop bits, and nearly all of them keep their value
 while the block idles: the IQ sums, the record staging ring and FIFO, the
 excited counts and the snapshot copies. Each group sits behind its own
 ``rqc_clock_gate`` in the module that owns it. An enable is an OR of
@@ -1565,7 +1565,7 @@ table leaves the resets out.
      - the IQ snapshot
      - a take
 
-What stays on ``clk`` in results is about 440 bits, all control state that
+What stays on ``clk`` in results is 304 bits, all control state that
 either loads every cycle or is too small to pay for a gate: the valid flags
 of the record build, staging and histogram stages, the staging and FIFO
 pointers and counts, the shot queues' pointers, held and lost counts, the
@@ -1574,11 +1574,11 @@ machine with its captured and token flags, stage S, the IQ line pipeline
 flags and each tone's ``good_reg``, ``drop_reg``, ``credits_free``,
 ``results_busy``, ``core_idle_reg``, the register-bus request and
 acknowledge, and the flags that hold a gate open for one more cycle
-(``shots_moved_reg``, ``drop_any_reg``, ``ram_read_reg``). We counted the
-bits with Yosys after ``proc``, ``flatten`` and ``memory_map`` on the full
-size, with the histogram macros and the clock-gate cell left as black boxes.
-No make target runs this count. The flop table of the idle-activity test
-(``make flop-domains``) counts each of these gates as a domain of its own.
+(``shots_moved_reg``, ``drop_any_reg``, ``ram_read_reg``). The other 25,247
+bits are behind the gates above. The counts are from the flop table of the
+idle-activity test (``make flop-domains``), which takes each of these gates
+as a domain of its own. In the idle stretch of ``make test-top_power`` none
+of them opens, so results clocks 304 flop bits a cycle there.
 
 The results gates are proved like the timeline's, on the unit at a small size
 (see the formal notes), and ``dv/checkers/rqc_results_gate_twin.sv`` binds the
