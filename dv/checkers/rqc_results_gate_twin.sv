@@ -1,3 +1,5 @@
+`include "rqc_defs.vh"
+
 // Concurrent twins of the results gate proof, one checker per gated group
 
 bind rqc_results rqc_gate_group_chk #(
