@@ -267,7 +267,6 @@ class ToneLine:
         self._acc_next = [(a + 4 * f) & MASK32 for a, f in zip(self.acc, self.freq)]
 
         accepted, reported = self._space(pulses)
-        self.started = sorted(accepted)
         due = self._pending[0]
         self._pending.append((accepted, dict(phases or {})))
         due_pulses, due_phases = due if due is not None else ({}, {})
@@ -359,7 +358,7 @@ class FluxChannel:
                 dropped = True
             else:
                 self._last_start = self.cycle
-        self.started = pulse is not None and pulse.length > 0
+        self.dropped = dropped
         self.cycle += 1
         event = self._pending[0]
         self._pending.append(pulse)

@@ -18,7 +18,7 @@ from .issue import (
     mask_bits,
     tone_qubit,
 )
-from .timeline import ENTRY_LEAD, LANE_LEAD, MIN_LEAD, REBASE_LEAD, RELEASE_LEAD, Timeline
+from .timeline import LANE_LEAD, MIN_LEAD, REBASE_LEAD, RELEASE_LEAD, Timeline
 
 NUM_TONES = 32
 NUM_QUBITS = 16
@@ -31,14 +31,13 @@ MASK16 = 0xFFFF
 ISSUE_MIN_LATENCY = 2
 # Events released this close to the late limit are listed as tight.
 TIGHT_MARGIN = 8
-# ERR_INFO takes an event at a cycle the specification does not fix, so each
-# event is placed in a span of cycles around the one where the model sees it:
-# timeline reports from their entry cycle to the lane's first sample, tone
-# cuts around the lane cycle, and flux cuts from the lane cycle to the first
-# sample, because the model finds a cut flux pulse when it starts.
-INFO_SPAN_TIMELINE = (0, ENTRY_LEAD)
-INFO_SPAN_TONE_CUT = (-2, LANE_LEAD)
-INFO_SPAN_FLUX_CUT = (-LANE_LEAD - 2, 2)
+# A lane event reaches ERR_INFO this many cycles after it leaves its arm stage
+INFO_DELAY = 3
+# Report order when several reach ERR_INFO in one cycle: timeline reports by
+# lane and then kind, DUP_QUBIT, tone cuts by global tone, flux cuts by channel
+INFO_TIMELINE = {"UNRESOLVED": 0, "REPLACED": 1, "WINDOW_GAP": 2}
+INFO_TONE_CUT = 2
+INFO_FLUX_CUT = 3
 
 
 @dataclass
@@ -267,6 +266,7 @@ class TopModel:
         self.uncertain = []
         self.idle_cycles = 0
         self.info_events = []
+        self.dup_reports = []
         self.pulse_starts = [0] * NUM_LANES
         self.marks = {"records": 0, "pulses": 0, "windows": 0, "shots": 0, "issue_reports": 0, "timeline_reports": 0}
         self.version = setup.version
@@ -447,16 +447,31 @@ class TopModel:
         self.completed = list(other.completed)
 
     def _err_info(self):
-        """ERR_INFO values that the last event can have left; {0} with no event since rst_n."""
-        low, high = INFO_SPAN_TIMELINE
-        events = list(self.info_events)
+        """ERR_INFO values that the last report can have left; {0} with no report since rst_n.
+
+        Lane reports have exact cycles and one wins a cycle by the
+        specification's order. Issue's timing is not specified, so a
+        DUP_QUBIT report is known only to lie in a span of cycles. Issue
+        works in program order, so only the last one can be the final value.
+        """
+        reports = list(self.info_events)
         for report in self.timeline.reports:
-            if report.name in ("UNRESOLVED", "REPLACED", "WINDOW_GAP"):
-                events.append((report.cycle + low, report.cycle + high, report.qubit | report.lane << 8))
-        if not events:
-            return {0}
-        latest = max(first for first, _, _ in events)
-        return {value for _, last, value in events if last >= latest}
+            if report.name in INFO_TIMELINE:
+                rank = (0, report.lane, INFO_TIMELINE[report.name], report.qubit)
+                reports.append((report.cycle + INFO_DELAY, rank, report.qubit | report.lane << 8))
+        last = None
+        if reports:
+            cycle = max(report[0] for report in reports)
+            last = (cycle, min((rank, value) for when, rank, value in reports if when == cycle)[1])
+        if not self.dup_reports:
+            return {0} if last is None else {last[1]}
+        first, final, qubit = self.dup_reports[-1]
+        values = set()
+        if last is not None and first <= last[0]:
+            values.add(last[1])
+        if last is None or final > last[0]:
+            values.add(qubit)
+        return values
 
     def step_to(self, cycle):
         while self.cycle < cycle:
@@ -486,9 +501,10 @@ class TopModel:
             steps = self.issue.push(entry)
             for report in self.issue.reports[reported:]:
                 if report.name == "DUP_QUBIT":
-                    # Dropped no later than the bundle's events are written
+                    # Issue drops the operation no later than it could write the bundle's events in time
                     first = earliest if self.last_write is None else max(earliest, self.last_write + 1)
-                    self.info_events.append((first, max(first, (self.issue.cursor >> 2) - MIN_LEAD), report.qubit))
+                    last = max(first, (self.issue.cursor >> 2) - MIN_LEAD)
+                    self.dup_reports.append((first - ISSUE_MIN_LATENCY + 1, last + 1, report.qubit))
             for step in steps:
                 cycle = earliest if self.last_write is None else max(earliest, self.last_write + 1)
                 self.last_write = cycle
@@ -541,13 +557,13 @@ class TopModel:
             pulses, phases = self._tone_inputs(inputs, 4 * line, 4, line)
             output = self.xy_lines[line].step(pulses, phases)
             self._line_output(cycle, "xy", line, output)
-            self._tone_starts(cycle, line, self.xy_lines[line], output)
+            self._tone_starts(cycle, line, pulses, output)
             busy = busy or output.playing
         for line in range(RO_LINES):
             pulses, phases = self._tone_inputs(inputs, 16 + 8 * line, 8, 4 + line)
             output = self.ro_lines[line].step(pulses, phases)
             self._line_output(cycle, "ro", line, output)
-            self._tone_starts(cycle, LANE_RO0 + line, self.ro_lines[line], output)
+            self._tone_starts(cycle, LANE_RO0 + line, pulses, output)
             busy = busy or output.playing
         for channel in range(FLUX_CHANNELS):
             pulse = inputs.flux_pulse.get(channel)
@@ -560,11 +576,15 @@ class TopModel:
             if saturated:
                 self.sat_lines |= 1 << (6 + channel)
                 self.errors.add("SAT")
+            value = channel | (LANE_FLUX0 + channel) << 8
+            if self.flux[channel].dropped:
+                self.info_events.append((cycle + 1, (INFO_FLUX_CUT, channel), value))
+            elif cut:
+                # the model finds a cut when the new pulse starts, eight cycles after the lane cycle
+                self.info_events.append((cycle - LANE_LEAD + 1, (INFO_FLUX_CUT, channel), value))
             if cut:
                 self.errors.add("CUT")
-                low, high = INFO_SPAN_FLUX_CUT
-                self.info_events.append((cycle + low, cycle + high, channel | (LANE_FLUX0 + channel) << 8))
-            if self.flux[channel].started:
+            if pulse is not None:
                 self.pulse_starts[LANE_FLUX0 + channel] += 1
             busy = busy or self.flux[channel].playing is not None
 
@@ -589,7 +609,7 @@ class TopModel:
                 self.window_queue[qubit].append((window, self.window_shots[qubit].popleft()))
                 if window.first:
                     self.windows.append((cycle, window))
-            if windows:
+            if any(window.line == line for window in inputs.windows.values()):
                 self.pulse_starts[LANE_ACQ0 + line] += 1
             marker = inputs.marker_counts.get(line, 0)
             adc = self.adc(cycle, line) if self.adc else [(0, 0)] * 4
@@ -621,13 +641,13 @@ class TopModel:
         if output.cuts:
             self.errors.add("CUT")
 
-    def _tone_starts(self, cycle, lane, tone_line, output):
-        """Activity start count and ERR_INFO spans of the cuts of one tone line."""
-        if tone_line.started:
+    def _tone_starts(self, cycle, lane, pulses, output):
+        """Activity start count and ERR_INFO reports of the cuts of one tone line."""
+        if pulses:
             self.pulse_starts[lane] += 1
-        low, high = INFO_SPAN_TONE_CUT
         for tone in output.cuts:
-            self.info_events.append((cycle + low, cycle + high, tone_qubit(lane, tone) | lane << 8))
+            qubit = tone_qubit(lane, tone)
+            self.info_events.append((cycle + 1, (INFO_TONE_CUT, qubit + 16 * (lane >= LANE_RO0)), qubit | lane << 8))
 
     def _results(self, line, results):
         by_tone = {result.tone: result for result in results}
