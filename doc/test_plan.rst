@@ -837,12 +837,15 @@ ERR, SAT, HALT_INFO, LATE_INFO (zero while no late event has been seen since
 ``rst_n``), ERR_INFO, the lane late and unresolved counts, the starts each
 program adds to ACTIVITY, SHOT_COUNT and the credits. During a core reset a flux bus may
 show its old or its new held value for up to four cycles after the write.
-The specification does not fix the cycle in which each kind of event reaches
-ERR_INFO, so the model gives every event a span of cycles (from the entry
-cycle to the lane for timeline reports, around the lane cycle for cuts, and
-from issue's lower bound to the late limit for DUP_QUBIT) and accepts any
-event that can be the last. The enabled-cycle count of ACTIVITY depends on
-gating and is only checked to be no smaller than the start count.
+The model places every lane report in the cycle in which the specification
+says it reaches ERR_INFO, and picks the winner of a cycle by its order.
+Issue's timing is not specified, so a DUP_QUBIT report can lie anywhere from
+issue's lower bound to the late limit of its bundle, and where the last one
+can fall on either side of the last lane report, both values are accepted.
+The start count of ACTIVITY counts the cycles in which the timeline hands the
+lane a pulse or window, dropped, late or muted ones included. The
+enabled-cycle count depends on gating and is only checked to be no smaller
+than the start count.
 
 ``make test-random-long SEEDS=200`` runs the first test over more seeds
 outside CI, split into ``SHARDS`` runs (the number of cores by default) of
