@@ -147,7 +147,8 @@ def main():
                                input=listing, capture_output=True, text=True, check=True).stdout.split()
         drawn += [(kind, pools[kind][int(index)]) for index in picks]
 
-    next_id = len(rows) + 1
+    # Rows whose line is gone leave the table, so ids continue from the largest
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind, (unit, file, number, nth, old, name, new, test) in drawn:
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number, "nth": nth,
                      "kind": kind, "operator": name,
