@@ -175,9 +175,62 @@ module rqc_commit_issue_formal (
     };
   end
 
+  // Expansion stage data, behind the operation and output gates
+  logic [1023:0] operation_state;
+  logic [1023:0] output_state;
+
+  always_comb begin
+    operation_state = {
+      u_issue.u_expand.s2_marker_reg,
+      u_issue.u_expand.s2_mask_reg,
+      u_issue.u_expand.s2_time_reg,
+      u_issue.u_expand.s2_win_low_reg,
+      u_issue.u_expand.s2_cond_en_reg,
+      u_issue.u_expand.s2_cond_own_reg,
+      u_issue.u_expand.s2_cond_pol_reg,
+      u_issue.u_expand.s2_cond_qubit_reg,
+      u_issue.u_expand.s2_named_seq_reg,
+      u_issue.u_expand.s2_seq_reg,
+      u_issue.u_expand.s2_enables_reg,
+      u_issue.u_expand.s2_xy_phase_reg,
+      u_issue.u_expand.s2_xy_pulse_reg,
+      u_issue.u_expand.s2_flux_pulse_reg,
+      u_issue.u_expand.s2_ro_pulse_reg,
+      u_issue.u_expand.s2_acq_len_reg,
+      u_issue.u_expand.s2_acq_wstart_reg,
+      u_issue.u_expand.s2_phase_mode_reg,
+      u_issue.u_expand.s2_xy_left_reg,
+      u_issue.u_expand.s2_feed_left_reg,
+      u_issue.u_expand.s2_flux_left_reg,
+      u_issue.u_expand.s2_acq_left_reg
+    };
+    output_state = {
+      u_issue.u_expand.s3_lanes_reg,
+      u_issue.u_expand.s3_time_reg,
+      u_issue.u_expand.s3_acq_time_reg,
+      u_issue.u_expand.s3_xy_phase_reg,
+      u_issue.u_expand.s3_xy_data_reg,
+      u_issue.u_expand.s3_ro_data_reg,
+      u_issue.u_expand.s3_flux_data_reg,
+      u_issue.u_expand.s3_acq_marker_reg,
+      u_issue.u_expand.s3_acq_data_reg,
+      u_issue.u_expand.s3_cond_reg,
+      u_issue.u_expand.s3_xy_tones_reg,
+      u_issue.u_expand.s3_feed_tones_reg,
+      u_issue.u_expand.s3_acq_tones_reg,
+      u_issue.u_expand.s3_xy_seq_reg,
+      u_issue.u_expand.s3_feed_seq_reg,
+      u_issue.u_expand.s3_flux_seq_reg
+    };
+  end
+
   logic fifo_pass_reg;
   logic count_pass_reg;
   logic hold_pass_reg;
+  logic operation_pass_reg;
+  logic output_pass_reg;
+  logic [1023:0] operation_state_reg;
+  logic [1023:0] output_state_reg;
   logic [FIFO_DEPTH*35+34:0] fifo_state_reg;
   logic [8*16+16*`RQC_SEQ_W-1:0] count_state_reg;
   logic [4+16+3*51+12+10+10:0] hold_state_reg;
@@ -186,6 +239,10 @@ module rqc_commit_issue_formal (
     fifo_pass_reg   <= u_issue.u_fifo.ram_en;
     count_pass_reg  <= u_issue.state_en;
     hold_pass_reg   <= u_issue.hold_en;
+    operation_pass_reg  <= u_issue.u_expand.operation_en;
+    output_pass_reg     <= u_issue.u_expand.output_en;
+    operation_state_reg <= operation_state;
+    output_state_reg    <= output_state;
     fifo_state_reg  <= fifo_state;
     count_state_reg <= count_state;
     hold_state_reg  <= hold_state;
@@ -196,6 +253,8 @@ module rqc_commit_issue_formal (
       a_fifo_held : assert (fifo_pass_reg || fifo_state == fifo_state_reg);
       a_count_held : assert (count_pass_reg || count_state == count_state_reg);
       a_hold_held : assert (hold_pass_reg || hold_state == hold_state_reg);
+      a_operation_held : assert (operation_pass_reg || operation_state == operation_state_reg);
+      a_output_held : assert (output_pass_reg || output_state == output_state_reg);
     end
   end
 

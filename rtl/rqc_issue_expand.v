@@ -11,6 +11,7 @@
 module rqc_issue_expand (
     input wire clk,
     input wire rst,
+    input wire test_mode,
     input wire copy_busy,
 
     // Looked-up operation
@@ -209,7 +210,30 @@ module rqc_issue_expand (
     end
   end
 
-  always @(posedge clk) begin
+  // Stage data clocks
+  // The operation stage's fields change only on a load or a step, and the
+  // output stage's only on a step, so each gate opens while its input stage
+  // holds or is offered an operation.
+  wire operation_en = s_valid || s2_valid_reg;
+  wire output_en = s2_valid_reg;
+  wire operation_clk;
+  wire output_clk;
+
+  rqc_clock_gate u_operation_gate (
+      .clk    (clk),
+      .en     (operation_en),
+      .test_en(test_mode),
+      .gclk   (operation_clk)
+  );
+
+  rqc_clock_gate u_output_gate (
+      .clk    (clk),
+      .en     (output_en),
+      .test_en(test_mode),
+      .gclk   (output_clk)
+  );
+
+  always @(posedge operation_clk) begin
     if (s2_load) begin
       s2_marker_reg <= s_marker;
       s2_mask_reg <= s_mask;
@@ -250,7 +274,7 @@ module rqc_issue_expand (
   end
 
   // The snapshot is only read by own-qubit splits, so we load it only then
-  always @(posedge clk) begin
+  always @(posedge operation_clk) begin
     if (s2_load && s_cond_en && s_cond_own) begin
       s2_seq_reg <= s_counts;
     end
@@ -284,7 +308,7 @@ module rqc_issue_expand (
       + {{(`RQC_TIME_W - 11) {1'b0}}, s2_win_low_reg[10]};
   wire [`RQC_TIME_W-1:0] s2_win_time = {win_high, s2_win_low_reg[9:0]};
 
-  always @(posedge clk) begin
+  always @(posedge output_clk) begin
     if (s3_load) begin
       s3_lanes_reg <= step_lanes;
       s3_time_reg <= s2_time_reg;

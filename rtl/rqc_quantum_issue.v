@@ -446,6 +446,7 @@ module rqc_quantum_issue (
   rqc_issue_expand u_expand (
       .clk         (clk),
       .rst         (rst),
+      .test_mode   (test_mode),
       .copy_busy   (copy_busy),
       .s_valid     (s1_valid_reg),
       .s_ready     (expand_ready),
