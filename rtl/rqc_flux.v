@@ -10,6 +10,7 @@ module rqc_flux #(
     input  wire                   clk,
     input  wire [   CHANNELS-1:0] lane_clk,
     input  wire                   rst_n,
+    input  wire                   test_mode,
     input  wire                   core_rst_n,
     // events
     input  wire [   CHANNELS-1:0] flux_pulse_valid,
@@ -39,6 +40,7 @@ module rqc_flux #(
   wire [    CHANNELS-1:0] channel_active;
   wire [    CHANNELS-1:0] channel_cut;
   wire [CHANNELS*128-1:0] channel_rdata;
+  wire [    CHANNELS-1:0] channel_reading;
 
   genvar channel;
   generate
@@ -46,27 +48,28 @@ module rqc_flux #(
       rqc_flux_channel #(
           .CHANNEL(channel)
       ) u_channel (
-          .lane_clk   (lane_clk[channel]),
-          .rst_n      (rst_n),
-          .core_rst_n (core_rst_n),
-          .pulse_valid(flux_pulse_valid[channel]),
-          .pulse_pos  (flux_pulse_pos[channel*2+:2]),
-          .pulse_start(flux_pulse_start[channel*11+:11]),
-          .pulse_len  (flux_pulse_len[channel*12+:12]),
-          .pulse_amp  (flux_pulse_amp[channel*16+:16]),
-          .pulse_flat (flux_pulse_flat[channel*12+:12]),
-          .scale      (flux_scale[channel*16+:16]),
-          .offset     (flux_offset[channel*16+:16]),
-          .lmem_req   (lmem_req),
-          .lmem_we    (lmem_we),
-          .lmem_sel   (lmem_sel),
-          .lmem_addr  (lmem_addr),
-          .lmem_wdata (lmem_wdata),
-          .host_rdata (channel_rdata[channel*128+:128]),
-          .dac_data   (dac_flux_data[channel*64+:64]),
-          .sat_pulse  (sat_pulse[channel]),
-          .active     (channel_active[channel]),
-          .cut_pulse  (channel_cut[channel])
+          .lane_clk    (lane_clk[channel]),
+          .rst_n       (rst_n),
+          .core_rst_n  (core_rst_n),
+          .pulse_valid (flux_pulse_valid[channel]),
+          .pulse_pos   (flux_pulse_pos[channel*2+:2]),
+          .pulse_start (flux_pulse_start[channel*11+:11]),
+          .pulse_len   (flux_pulse_len[channel*12+:12]),
+          .pulse_amp   (flux_pulse_amp[channel*16+:16]),
+          .pulse_flat  (flux_pulse_flat[channel*12+:12]),
+          .scale       (flux_scale[channel*16+:16]),
+          .offset      (flux_offset[channel*16+:16]),
+          .lmem_req    (lmem_req),
+          .lmem_we     (lmem_we),
+          .lmem_sel    (lmem_sel),
+          .lmem_addr   (lmem_addr),
+          .lmem_wdata  (lmem_wdata),
+          .host_rdata  (channel_rdata[channel*128+:128]),
+          .host_reading(channel_reading[channel]),
+          .dac_data    (dac_flux_data[channel*64+:64]),
+          .sat_pulse   (sat_pulse[channel]),
+          .active      (channel_active[channel]),
+          .cut_pulse   (channel_cut[channel])
       );
     end
   endgenerate
@@ -82,7 +85,19 @@ module rqc_flux #(
     end
   end
 
-  always @(posedge clk) begin
+  // A channel's read data is zero unless it is answering a read, so the word
+  // can change only while a channel answers or the word still holds a read
+  wire rdata_en = (|channel_reading) || (|lmem_rdata) || !rst_n;
+  wire rdata_clk;
+
+  rqc_clock_gate u_rdata_gate (
+      .clk    (clk),
+      .en     (rdata_en),
+      .test_en(test_mode),
+      .gclk   (rdata_clk)
+  );
+
+  always @(posedge rdata_clk) begin
     if (!rst_n) begin
       lmem_rdata <= 128'd0;
     end else begin

@@ -28,6 +28,7 @@ module rqc_flux_channel #(
     input  wire [  7:0] lmem_addr,
     input  wire [127:0] lmem_wdata,
     output wire [127:0] host_rdata,
+    output wire         host_reading,
     // out
     output reg  [ 63:0] dac_data,
     output reg          sat_pulse,
@@ -305,7 +306,8 @@ module rqc_flux_channel #(
     end
   end
 
-  assign host_rdata = {DATA_W{host_read_reg}} & ram_rdata;
+  assign host_rdata   = {DATA_W{host_read_reg}} & ram_rdata;
+  assign host_reading = host_read_reg;
 
   // Plan delay to the select stage
   wire    [PLAN_W-1:0] plan_now = {new_live, old_live | new_live, plan_word, plan_sub};

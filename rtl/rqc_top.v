@@ -628,6 +628,7 @@ module rqc_top #(
       .clk             (clk),
       .lane_clk        (lane_clk[LANE_FLUX0+:FLUX_CHANNELS]),
       .rst_n           (rst_n),
+      .test_mode       (test_mode),
       .core_rst_n      (core_rst_n),
       .flux_pulse_valid(flux_pulse_valid[FLUX_CHANNELS-1:0]),
       .flux_pulse_pos  (flux_pulse_pos[FLUX_CHANNELS*2-1:0]),

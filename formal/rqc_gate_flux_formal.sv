@@ -1,0 +1,93 @@
+`include "rqc_defs.vh"
+
+// Proof harness for the flux unit's read word gate, one channel, every input
+// free and the lane clock running with clk
+module rqc_gate_flux_formal (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         core_rst_n,
+    input logic         test_mode,
+    input logic         pulse_valid,
+    input logic [  1:0] pulse_pos,
+    input logic [ 10:0] pulse_start,
+    input logic [ 11:0] pulse_len,
+    input logic [ 15:0] pulse_amp,
+    input logic [ 11:0] pulse_flat,
+    input logic [ 15:0] scale,
+    input logic [ 15:0] offset,
+    input logic         lmem_req,
+    input logic         lmem_we,
+    input logic [  6:0] lmem_sel,
+    input logic [  7:0] lmem_addr,
+    input logic [127:0] lmem_wdata
+);
+
+  logic [127:0] lmem_rdata;
+
+  rqc_flux #(
+      .CHANNELS(1)
+  ) u_flux (
+      .clk             (clk),
+      .lane_clk        (clk),
+      .rst_n           (rst_n),
+      .test_mode       (test_mode),
+      .core_rst_n      (core_rst_n),
+      .flux_pulse_valid(pulse_valid),
+      .flux_pulse_pos  (pulse_pos),
+      .flux_pulse_start(pulse_start),
+      .flux_pulse_len  (pulse_len),
+      .flux_pulse_amp  (pulse_amp),
+      .flux_pulse_flat (pulse_flat),
+      .flux_scale      (scale),
+      .flux_offset     (offset),
+      .lmem_req        (lmem_req),
+      .lmem_we         (lmem_we),
+      .lmem_sel        (lmem_sel),
+      .lmem_addr       (lmem_addr),
+      .lmem_wdata      (lmem_wdata),
+      .lmem_rdata      (lmem_rdata),
+      .dac_flux_data   (),
+      .busy            (),
+      .cut_pulse       (),
+      .cut_channel     (),
+      .sat_pulse       ()
+  );
+
+  // Start in reset
+  logic started_reg;
+
+  initial started_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_reg) assume (!rst_n);
+  end
+
+  // The word behind a gate that was shut must come out of the edge unchanged
+  logic         pass_reg;
+  logic [127:0] word_reg;
+
+  always_ff @(posedge clk) begin
+    pass_reg <= u_flux.rdata_en;
+    word_reg <= lmem_rdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_reg) begin
+      a_rdata_held : assert (pass_reg || lmem_rdata == word_reg);
+      a_rdata_change : assert (u_flux.rdata_any == lmem_rdata || u_flux.rdata_en);
+    end
+  end
+
+  // Reachability
+  always_ff @(posedge clk) begin
+    if (started_reg && rst_n) begin
+      c_read_word : cover (lmem_rdata != 128'd0);
+      c_word_cleared : cover (!u_flux.rdata_en && word_reg != 128'd0);
+    end
+  end
+
+endmodule
