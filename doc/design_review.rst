@@ -439,3 +439,15 @@ unit testbench as one-off cases, which are not in the suite.
        instead. The histogram banks open for any valid pipeline stage, the
        sweep or a host read rather than for each bank's select.
      - Not yet run: ``make pnr UNIT=rqc_results`` after the gates
+   * - After the review, issue's operation and output stages (about 980
+       bits) and the flux unit's 128-bit read word were still on ``clk``
+       although they hold still while the block idles.
+     - Lost power saving
+     - Fixed. Each got a gate of its own: the operation stage opens while it
+       holds or is offered an operation, the output stage while the
+       operation stage holds one, and the flux read word while a channel
+       answers a read or the word is not yet cleared. These three gates came
+       after the review and were checked by their proofs only.
+     - ``make formal``: ``rqc_commit_issue`` (``a_operation_held``,
+       ``a_output_held``), ``rqc_gate_flux``; ``rqc_issue_gate_twin`` and
+       ``rqc_flux_gate_twin`` in the top-level and flux tests

@@ -372,9 +372,13 @@ Three clock gates in issue stop registers that have nothing to do. The
 FIFO's RAM is clocked while an entry is offered or stored, the mask registers
 and issued counts while a mask write is dispatched or an operation sits in
 the lookup stage, and the lookup hold registers while a fresh lookup sits
-there. Each enable covers its registers' load conditions, and the commit
+there. Two more gates stop the expansion stages' fields: the operation
+stage's while it holds an operation or is offered one (a load or a step),
+and the output stage's while the operation stage holds one (only a step
+loads it). Each enable covers its registers' load conditions, the commit
 proof in ``formal/`` shows that nothing behind a shut gate would have
-changed.
+changed, and ``rqc_issue_gate_twin`` repeats that in every simulation with
+issue.
 
 A layer of one mask write and a bundle of four single-step operations takes
 six cycles at dispatch and four at expansion, so layers are sustained every
@@ -1429,6 +1433,11 @@ still gets that second edge. The macro then sees no clock between accesses.
      - the register bus read word
      - 64
      - a register bus request, or ``rst_n`` low
+   * - Flux
+     - read word
+     - the lane memory read word, outside the channels
+     - 128
+     - a channel answering a read, a word not yet cleared, or ``rst_n`` low
 
 The loop counter gate opens for any loop instruction in EX rather than for
 the counter write itself, because the write waits for the commit decision.
@@ -1475,7 +1484,12 @@ What stays on ``clk``
        error pulses (about 75 bits)
      - control state that moves whenever the core runs, and the PC's enable
        carries the redirect, which is the pipeline's latest signal
-   * - Quantum issue, timeline merge stages, readout window outputs, results
+   * - Quantum issue
+     - the cursor, the REBASE and shot state, the lookup stage's fields and
+       the FIFO's pointers
+     - control state and the cursor, which moves with the timebase at every
+       shot boundary
+   * - Timeline merge stages, readout window outputs, results
      - see those units' own gate lists
      - gated by their owners
 
