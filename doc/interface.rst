@@ -475,7 +475,8 @@ reports meet in one cycle, ERR_INFO takes the first of these:
    lane an unresolved event before a replaced pulse before a gap. The qubit
    is the condition qubit (the first unresolved own qubit for an own-qubit
    condition), the qubit of the lowest replaced tone, or the qubit of the
-   lowest gap-muted readout tone.
+   lowest gap-muted readout tone. Of two unresolved events of one lane in
+   one cycle, the first in queue order is taken.
 2. DUP_QUBIT, with the lowest qubit the two operations share and lane 0.
 3. CUT on a tone line, for the lowest tone that cut, with its lane and qubit.
 4. CUT on a flux channel, for the lowest channel, with lane ``6 + c`` and
