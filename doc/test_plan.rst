@@ -842,6 +842,8 @@ says it reaches ERR_INFO, and picks the winner of a cycle by its order.
 Issue's timing is not specified, so a DUP_QUBIT report can lie anywhere from
 issue's lower bound to the late limit of its bundle, and where the last one
 can fall on either side of the last lane report, both values are accepted.
+The order does not rank two unresolved events of one lane in one cycle, so
+either of their condition qubits is accepted too.
 The start count of ACTIVITY counts the cycles in which the timeline hands the
 lane a pulse or window, dropped, late or muted ones included. The
 enabled-cycle count depends on gating and is only checked to be no smaller

@@ -450,26 +450,31 @@ class TopModel:
         """ERR_INFO values that the last report can have left; {0} with no report since rst_n.
 
         Lane reports have exact cycles and one wins a cycle by the
-        specification's order. Issue's timing is not specified, so a
-        DUP_QUBIT report is known only to lie in a span of cycles. Issue
-        works in program order, so only the last one can be the final value.
+        specification's order. It does not order two unresolved events of
+        one lane in one cycle, so either is accepted. Issue's timing is not
+        specified, so a DUP_QUBIT report is known only to lie in a span of
+        cycles. Issue works in program order, so only the last one can be
+        the final value.
         """
         reports = list(self.info_events)
         for report in self.timeline.reports:
             if report.name in INFO_TIMELINE:
-                rank = (0, report.lane, INFO_TIMELINE[report.name], report.qubit)
+                rank = (0, report.lane, INFO_TIMELINE[report.name])
+                if report.name != "UNRESOLVED":
+                    rank += (report.qubit,)
                 reports.append((report.cycle + INFO_DELAY, rank, report.qubit | report.lane << 8))
-        last = None
+        cycle = max((report[0] for report in reports), default=None)
+        winners = set()
         if reports:
-            cycle = max(report[0] for report in reports)
-            last = (cycle, min((rank, value) for when, rank, value in reports if when == cycle)[1])
+            first_rank = min(rank for when, rank, _ in reports if when == cycle)
+            winners = {value for when, rank, value in reports if when == cycle and rank == first_rank}
         if not self.dup_reports:
-            return {0} if last is None else {last[1]}
+            return winners or {0}
         first, final, qubit = self.dup_reports[-1]
         values = set()
-        if last is not None and first <= last[0]:
-            values.add(last[1])
-        if last is None or final > last[0]:
+        if winners and first <= cycle:
+            values |= winners
+        if not winners or final > cycle:
             values.add(qubit)
         return values
 
