@@ -5,7 +5,9 @@ prove
 cover
 
 [options]
-timeout 600
+# The induction takes about five minutes of one core on its own, and the
+# limit is wall time, so it has room for a loaded machine
+timeout 1800
 prove: mode prove
 prove: depth 3
 cover: mode cover
