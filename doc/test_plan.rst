@@ -56,11 +56,11 @@ while a cover point of this plan is never hit or not found.
 Current figures
 ~~~~~~~~~~~~~~~
 
-These figures come from a full run of ``bash .ci/run`` on a fresh clone,
-whose ``make coverage`` merged all 28 tests of the Makefile with every test
-case passing under Verilator and the three exclusions of the list applied.
-The whole CI run took 32 minutes and 76 CPU minutes on an 8-core machine
-that other work kept loaded to between 15 and 21 runnable jobs.
+These figures come from a full run of ``bash .ci/run`` on a fresh clone of
+the release, whose ``make coverage`` merged every test of the Makefile with
+every test case passing under Verilator and the three exclusions of the list
+applied. The whole CI run took 16 minutes and 93 CPU minutes on an 8-core
+machine that other work kept partly loaded.
 
 .. list-table::
    :header-rows: 1
@@ -68,18 +68,24 @@ that other work kept loaded to between 15 and 21 runnable jobs.
    * - Points
      - Hit
    * - Lines (statement blocks)
-     - 423 of 423 (100.0%)
+     - 463 of 463 (100.0%)
    * - Branches
-     - 1,348 of 1,350 (99.9%)
+     - 1,411 of 1,422 (99.2%)
    * - Cover points of this plan
      - 68 of 68
 
-The two branches missed are in ``rqc_shot_stats.v`` (lines 252 and 253).
+The eleven branches missed are mostly the ``else`` of a gated register
+group's load, which a shut gate makes unreachable in simulation: the three
+shadow arrays of ``rqc_calib_regs.v`` (lines 116, 137, 158),
+``rqc_calib_table.v`` (61), ``rqc_host_regbus.v`` (127),
+``rqc_pulse_merge.v`` (106), ``rqc_regfile.v`` (25) and
+``rqc_window_merge.v`` (178). The other three are in the IQ sums
+(``rqc_iq_fold.v`` 62 and 63, ``rqc_iq_tone.v`` 206).
 Every cover point was hit. The checkers bind cover points by signal name,
-and ``make lint`` refuses a binding to a name that the unit does not have,
-which once left two queue points unhit. The rarest cover points are hit once
-(``cp_calib_write_held`` and ``cp_calib_write_at_copy_start``, each by one
-directed case), so a change to those tests can lose them.
+and ``make lint`` refuses a binding to a name that the unit does not have.
+The rarest cover points are hit once (``cp_calib_write_held`` and
+``cp_calib_write_at_copy_start``, each by one directed case), so a change to
+those tests can lose them.
 
 Host port
 ---------
