@@ -330,7 +330,7 @@ pnr:
 
 $(BUILD)/pnr/%.done: FORCE
 	@rm -rf $(call PNR_DIR,$*) $@
-	@mkdir -p $(call PNR_DIR,$*)/eqcheck/in $(call pnr_results,$*,,$(call PNR_DIR,$*))
+	@mkdir -p $(call PNR_DIR,$*)/equivalence/in $(call pnr_results,$*,,$(call PNR_DIR,$*))
 	@echo "$(strip $($*_PNR_PARAMS) $(if $($*_PNR_LIST),block of $($*_PNR_LIST)))" > $(call PNR_DIR,$*)/params.txt
 	@echo "pnr $* synthesis"
 	@start=$$(date +%s); \
@@ -345,15 +345,15 @@ $(BUILD)/pnr/%.done: FORCE
 	  > $(call PNR_DIR,$*)/layout.log 2>&1 || { tail -20 $(call PNR_DIR,$*)/layout.log; exit 1; }; \
 	  echo "layout $$(( $$(date +%s) - start ))" >> $(call PNR_DIR,$*)/runtime.txt
 	@echo "pnr $* equivalence"
-	@cp $(call pnr_results,$*,,$(call PNR_DIR,$*))/6_final.v $(call PNR_DIR,$*)/eqcheck/in/net.v
-	@cp -r $(call PNR_DIR,$*)/synth/stages $(call PNR_DIR,$*)/eqcheck/in/stages
-	@$(call eq_ref,$*,$(call pnr_list,$*),$($*_PNR_PARAMS),$(call PNR_DIR,$*)/eqcheck/in/ref.v) \
-	  > $(call PNR_DIR,$*)/eqcheck/ref.log 2>&1 || { cat $(call PNR_DIR,$*)/eqcheck/ref.log; exit 1; }
-	@$(call eq_job,$*,$(call PNR_DIR,$*)/eqcheck/in/ref.v) > $(call PNR_DIR,$*)/eqcheck/job.yaml
+	@cp $(call pnr_results,$*,,$(call PNR_DIR,$*))/6_final.v $(call PNR_DIR,$*)/equivalence/in/net.v
+	@cp -r $(call PNR_DIR,$*)/synth/stages $(call PNR_DIR,$*)/equivalence/in/stages
+	@$(call eq_ref,$*,$(call pnr_list,$*),$($*_PNR_PARAMS),$(call PNR_DIR,$*)/equivalence/in/ref.v) \
+	  > $(call PNR_DIR,$*)/equivalence/ref.log 2>&1 || { cat $(call PNR_DIR,$*)/equivalence/ref.log; exit 1; }
+	@$(call eq_job,$*,$(call PNR_DIR,$*)/equivalence/in/ref.v) > $(call PNR_DIR,$*)/equivalence/job.yaml
 	@start=$$(date +%s); \
-	  ( $(call eq_run,$(call PNR_DIR,$*)/eqcheck) ) > $(call PNR_DIR,$*)/eqcheck/eqcheck.out 2>&1; \
-	  echo $$? > $(call PNR_DIR,$*)/eqcheck/rc; \
-	  echo "eqcheck $$(( $$(date +%s) - start ))" >> $(call PNR_DIR,$*)/runtime.txt
+	  ( $(call eq_run,$(call PNR_DIR,$*)/equivalence) ) > $(call PNR_DIR,$*)/equivalence/equivalence.out 2>&1; \
+	  echo $$? > $(call PNR_DIR,$*)/equivalence/rc; \
+	  echo "equivalence $$(( $$(date +%s) - start ))" >> $(call PNR_DIR,$*)/runtime.txt
 	@touch $@
 
 # Gate-level check
