@@ -90,8 +90,8 @@ def pnr_unit(folder):
     route = json.loads(read(folder / "logs" / base / "5_2_route.json"))
     signoff = read(folder / "reports" / base / "6_signoff.rpt")
     drc_report = read(folder / "reports" / base / "5_route_drc.rpt")
-    eq_rc = int(read(folder / "eqcheck" / "rc").strip())
-    eq_log = read(folder / "eqcheck" / "eqcheck.out")
+    eq_rc = int(read(folder / "equivalence" / "rc").strip())
+    eq_log = read(folder / "equivalence" / "equivalence.out")
     runtime = read(folder / "runtime.txt")
 
     timing = {}
@@ -110,7 +110,7 @@ def pnr_unit(folder):
     drc_listed = len(re.findall(r"violation type", drc_report))
     verdict = find(r"Verdict: (.*)$", eq_log, "eqcheck output").group(1)
     seconds = {step: int(value) for step, value in re.findall(r"^(\w+) (\d+)$", runtime, re.MULTILINE)}
-    for step in ("synth", "layout", "eqcheck"):
+    for step in ("synth", "layout", "equivalence"):
         if step not in seconds:
             raise Missing(f"runtime.txt has no {step} time")
 
