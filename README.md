@@ -151,7 +151,7 @@ Longer runs stay outside CI:
 | Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 30 proof and cover tasks of `formal/` passed, every clock gate among them | `make formal` |
 | Mutants killed | all, at most two waived | 28 of 31 rows killed, each on the one test case its row names; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` | `make mutants`, `make mutants-prove` |
 | Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | misses by 7 ps on the timeline's window arrival delay, on the RTL before the last two gates (see Known issues) | `make synth` |
-| Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | the ten units of the previous release routed with positive setup and hold slack and no DRC violation, nine proved equal; not rerun on this release's RTL (see Known issues). One event queue at its full depth of 32: routed, 917 / 1,161 ps setup and 54 / 35 ps hold slack, proved equal | `make pnr`, `make pnr UNIT=rqc_event_queue` |
+| Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | on this release's RTL: power manager, classical pipeline, quantum issue and calibration bank pass; the host port and results fail hold (-214 and -97 ps); the other units were laid out on the previous release's RTL only (see Known issues). One event queue at its full depth of 32: routed, 917 / 1,161 ps setup and 54 / 35 ps hold slack, proved equal | `make pnr`, `make pnr UNIT=rqc_event_queue` |
 | A top-level test on a synthesized netlist | one test passes | the reset check and a pulse test (one XY pulse, one flux pulse, one readout window with its record, against the model) pass on the reduced top's netlist of 486,725 cells from unknown values | `make gate-sim-reduced` |
 
 ## Known issues
@@ -169,14 +169,17 @@ reason.
   repeated. With ideal clocks and wires by fan-out the timeline, tone
   synthesis, the classical pipeline, readout and flux miss at full size; the
   figures per unit are in `syn/README.rst`.
-- The unit layouts in `syn/README.rst` are of the previous release's RTL.
-  This release changed every unit but the event queue (clock gates in all of
-  them, the readout's late windows and shot parity), and `make pnr` has not
-  been run on it. So the clock-gate enables built from a request of the same
-  cycle (the issue lookup, the AXI valid pins, the pipeline's stall decision,
-  the readout's reports at results) are timed only by the synthesis
-  estimate, and `late_clear`, now a path from the host's write into the
-  timeline, only against the port budgets.
+- The host port's and the results' layouts on this release's RTL fail hold
+  at both corners (worst -214 ps and -97 ps at the slow corner,
+  `make pnr UNIT=rqc_host_port`, `make pnr UNIT=rqc_results`), from input
+  ports into registers behind the new clock gates, whose clock branches are
+  later than the ports' 56 ps minimum input delay allows for. Their setup
+  slack, routing and equivalence pass. The power manager, classical
+  pipeline, quantum issue and calibration bank were laid out on this
+  release's RTL and pass. Readout, tone synthesis, flux and the timeline
+  were not laid out again, so their new gates, and `late_clear`, now a path
+  from the host's write into the timeline, are timed only by the synthesis
+  estimate and the port budgets.
 - The routed tone-synthesis netlist has no equivalence verdict: its check was
   stopped after 2,539 s of its 3,600 s budget in the previous release, and a
   run needs about 16 GB, which this machine could not give it next to the
@@ -218,6 +221,10 @@ reason.
   pipeline timing. An error event in the same cycle as the clearing write is
   tested at the top for ERR.LATE with LATE_INFO and for a refused SYNC, but
   not for SAT or ERR_INFO.
+- The bound checker of issue's clock gates runs in the top-level tests
+  only. In the issue unit bench its edge check fires at the start of every
+  test case, which looks like that bench's way of restarting the clock and
+  reset rather than a fault, but it has not been run down.
 - The tone player sometimes reads the same envelope word in two cycles in a
   row. Both reads are used, so the bank-select assertion holds, but one is
   redundant.
