@@ -128,7 +128,7 @@ Longer runs stay outside CI:
 | `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 2 minutes |
 | `make synth` | full-size synthesis and timing of `rqc_top` | see Known issues |
 | `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | see `syn/README.rst` |
-| `make gate-sim-reduced` | synthesizes the reduced top and runs the reset check and the pulse test on its netlist from unknown values | both passed, 8 minutes, 8.1 GB |
+| `make gate-sim-reduced` | synthesizes the reduced top and runs the reset check and the pulse test on its netlist from unknown values | both passed, 8 minutes, 8.1 GB, on the RTL before the results, issue stage and flux gates |
 | `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | see Known issues |
 | `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 proved in 7 minutes |
 
