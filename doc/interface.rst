@@ -55,7 +55,9 @@ all control and status registers but HALT_INFO, the program, scratchpad,
 envelope and weight memories, the calibration bank (shadow, active, version
 and a commit copy in progress), the record FIFO, the statistics, the timebase
 and the phase accumulators. During a core reset the DAC buses of tone lanes
-are zero and each flux bus shows its active offset, from the second cycle
+are zero and each flux bus shows the settled value of its active offset (the
+offset itself when the channel's filter is disabled, see Predistortion
+filter), from the second cycle
 after the write cycle (see Write timing) of the write that sets
 ``CORE_RESET`` until the core reset ends. In the three cycles before, each bus shows either what the
 program would have played or that reset value. The AXI port stays up, and every
@@ -1022,11 +1024,140 @@ A flux pulse plays its envelope with the same length and flat-top rule. With
 the channel's active scale ``S`` (signed 16-bit), offset ``O`` (signed
 16-bit) and the pulse's amplitude ``a``, the effective scale is
 ``g = (S a) >>> 16`` and each sample is ``w = (v g + 2^14) >>> 15`` (17-bit).
-The output is ``O + w`` saturated to 16 bits. Between pulses the channel holds
-``O + w`` of the last sample played, with the active offset, so a commit that
-changes ``O`` moves the held output. After either reset ``w`` is zero. A flux channel reads one word a cycle, so a
-flux pulse whose cycle ``C`` is less than four cycles after the cycle of the
-previous pulse started on that channel is dropped the same way.
+The channel word is ``x = sat16(O + w)``. Between pulses the channel holds
+``w`` of the last sample played, with the active offset, so a commit that
+changes ``O`` moves the held output. After either reset ``w`` is zero. A flux
+channel reads one word a cycle, so a flux pulse whose cycle ``C`` is less than
+four cycles after the cycle of the previous pulse started on that channel is
+dropped the same way.
+
+Each channel ends in a predistortion filter. With the filter disabled the
+flux bus shows ``x`` exactly as described above, in the same cycles, and the
+offset in the word of DAC cycle ``C`` is the one active in cycle ``C - 1``.
+With it enabled the bus shows the filter output ``y``, and the word ``x`` that
+the filter takes for DAC cycle ``C`` uses the offset active in cycle
+``C - 5``. The filter adds no latency: every lead of the timeline, the
+conditional and branch figures and the pulse timing are those of a disabled
+channel.
+
+Predistortion filter
+~~~~~~~~~~~~~~~~~~~~
+
+The wiring to a qubit's flux line adds exponential tails and short ringing to
+every step the DAC makes. The filter is the inverse: eight FIR taps ``h_j``
+for the ringing and four exponential sections for the tails, all in
+parallel::
+
+    y[n] = sum_j h_j x[n-j]  +  sum_k g_k e_k[n]
+    e_k[n] = r_k (e_k[n-1] + x[n] - x[n-1])
+
+A section's response to a step of height ``s`` is ``g_k r_k^(i+1) s`` in the
+``i``-th sample after it, a decaying exponential. The sections see only
+differences of ``x``, so under a constant input they decay to zero and the
+output settles to ``D x`` with ``D = sum_j h_j``. A cascade of first-order
+corrections with distinct poles is written in this form by partial
+fractions (see Computing coefficients below).
+
+The host writes per channel an enable, the taps ``H_j`` (signed 16-bit,
+``h_j = H_j / 2^14``), and per section a pole ``P_k`` (unsigned 24-bit,
+``r_k = min(P_k, PMAX) / 2^24`` with ``PMAX = 2^24 - 2^9``) and a gain
+``G_k`` (signed 16-bit, ``g_k = G_k / 2^15``). The identity is ``H_0 =
+0x4000`` with every other tap and every gain zero. A section with
+``G_k = 0`` is off. The pole limit gives time constants up to 2^15 samples
+(22.7 us), the supported range, over which every output sample is within
+2 LSB of the same filter computed in double precision from ``h``, ``r`` and
+``g``, wherever neither saturates.
+
+**Derived coefficients.** At a commit that takes a channel's filter settings
+(see Shots and commits) the calibration bank derives from each section's
+``Pe = min(P, PMAX)`` and ``G``, with unsigned ``A`` and signed ``B``::
+
+    A_1 = Pe << 8
+    A_m = (A_(m-1) Pe + 2^23) >> 24          m = 2 .. 8
+    B_m = (G A_m + 2^22) >>> 23               m = 1 .. 4
+
+``A_m`` approximates ``r^m`` with 32 fraction bits and ``B_m`` approximates
+``g r^m`` with 24 fraction bits (25-bit signed). Every product is exact
+before its rounding.
+
+**Block arithmetic.** The filter works a cycle of four samples at a time.
+For DAC cycle ``c`` let ``x_0 .. x_3`` be the four input samples, ``x_-1 ..
+x_-7`` the samples before them, and ``d_p = x_p - x_(p-1)`` (17-bit). Each
+section keeps a state ``L[c]`` in units of ``2^-16`` LSB (33-bit signed),
+stepped two cycles at a time, so two interleaved chains share the section::
+
+    V     = A_8 L[c-2] + (2^32 - 1 if L[c-2] < 0 else 0)
+    L[c]  = (V + 2^16 (sum_i A_(8-i) d_i[c-1] + sum_i A_(4-i) d_i[c])) >>> 32
+
+with ``i = 0 .. 3``, ``d_i[c-1]`` the differences of the previous cycle. The
+added constant makes the decay of a negative state round toward zero, so
+under a constant input a nonzero state shrinks in every step. When all eight
+differences are zero and the result lies strictly between ``-2^14`` and
+``2^14`` (a quarter LSB), ``L[c]`` is zero instead. Each position then takes
+the section's term, in units of ``2^-14``::
+
+    C_p = (B_(p+1) (L[c-1] >>> 10) + 2^6 sum_(i=0..p) B_(p+1-i) d_i + 2^15) >>> 16
+
+and the output is::
+
+    y_p = sat16((sum_(j=0..7) H_j x_(p-j) + sum_k C_(k,p) + 2^13) >>> 14)
+
+where ``>>>`` is an arithmetic shift (a floor) and ``sat16`` clamps to
+``[-32768, 32767]``. A clamp sets the channel's SAT bit, like a saturated
+``x``. A section that is off has ``L = 0`` and ``C = 0``. ``L`` always stays
+within ``(-2^32, 2^32)``: under the pole limit ``|e| <= r (max x - min x)``,
+and the roundings add less than one LSB, so the state needs no clamp.
+
+**Settling.** A channel's filter is settled when its input has been constant
+for the last three cycles and every section state is zero. Its output is then
+``sat16((D x + 2^13) >>> 14)``, the settled value of ``x``. With ``N`` the
+largest over the channel's sections that are on of
+``ceil(18 ln 2 / ln(2^32 / A_8))``, an enabled filter is settled no later than
+``2 N + 12`` cycles after the last DAC cycle whose word ``x`` differs from the
+one before. At the pole limit ``N`` is 51,104, so a settle takes at most
+102,220 cycles (284 us); a 2 us tail (2,880 samples) settles within 8,996
+cycles.
+FILTER_SETTLING shows the channels that are not settled. A disabled filter
+holds no state and is always settled. A channel whose filter is not settled
+keeps its lane clock enabled, and ACTIVITY counts those cycles. A settling
+filter holds off no DRAINED, SYNC, envelope access or commit that leaves its
+settings alone.
+
+**Loading.** A disabled filter holds no state. At either reset, and at a
+commit that leaves a dirty channel's filter enabled, the filter is loaded:
+its input history takes the channel's word ``x``, its sections clear, and the
+bus shows the settled value ``sat16((D x + 2^13) >>> 14)`` of the new
+settings, so no stale sample or step reaches the DAC. During a core reset
+``x`` is ``O`` (``w`` is zero), so each flux bus shows the settled value of its
+active offset where release 1.0 showed the offset, with the same cycles (see
+Reset domains), and the filter leaves the reset settled. A block reset clears
+the calibration, so every filter is disabled and every flux bus is zero. At a
+commit the loading cycle is ``S + 2`` (see Shots and commits) and the bus
+shows the settled value from ``S + 3``. A commit that disables a filter makes
+the bus show ``x`` from ``S + 3``. A commit that changes only the offset of a
+channel with an enabled filter moves ``x`` and the filter corrects that step
+like any other, from DAC cycle ``S + 7``.
+
+**Computing coefficients.** A measured line is described as a cascade of
+first-order distortions, each a step response ``1 + a_i exp(-t / tau_i)``.
+In samples, with ``alpha_i = exp(-1 / tau_i)`` and ``tau_i`` in samples
+(1.44 per ns), stage ``i`` is::
+
+    v[n] = u[n] + a_i z[n],   z[n] = alpha_i z[n-1] + u[n] - u[n-1]
+
+Its inverse is ``1 + c_i (1 - z^-1) / (1 - beta_i z^-1)`` with
+``beta_i = (alpha_i + a_i) / (1 + a_i)`` and ``c_i = -a_i / (1 + a_i)``. The
+product of the inverses over all stages has distinct poles ``beta_i`` and
+unit gain at DC, so partial fractions write it as ``K + sum_i R_i / (1 -
+beta_i z^-1)``, and the filter takes ``r_i = beta_i``,
+``g_i = -R_i / (1 - beta_i)`` and ``h_0 = K - sum_i g_i``, which is one. A
+measured short response is corrected by taps ``h_1 .. h_7`` on top, as the
+FIR inverse of that response with ``h_0`` scaled to keep the sum of the taps
+at one. The registers take ``H_j = round(2^14 h_j)``, ``P_i =
+round(2^24 r_i)`` and ``G_i = round(2^15 g_i)``. For one stage this gives
+``r = (alpha + a) / (1 + a)`` and ``g = -a / (alpha + a)``; a 5% overshoot
+with a 20 ns time constant, for example, gives ``P = 0xF7ADFF`` and
+``G = -1,613``. The reference model holds the same routine.
 
 Readout
 -------
@@ -1405,6 +1536,22 @@ requested while the core is STOPPED or HALTED waits
 for the block to drain and then takes effect. A pulse or window always runs
 with one version, and records carry it.
 
+Flux filter settings take part in a commit like every other register, with
+two additions. A shadow write to a channel's FILTER, TAPS or SECTION register
+sets that channel's bit in FILTER_DIRTY, and the copy that takes the write
+clears the bit in ``S``. A write that lands after ``S`` sets it again for the
+next commit. A copy starts only once every channel whose bit is set is also
+settled (FILTER_SETTLING clear), so no tail ever runs on two coefficient
+sets. Channels that are not dirty never delay a commit, whatever their tails,
+and the wait is bounded by the settle time of the dirty channels under their
+active settings. In ``S + 2`` every dirty channel whose filter is enabled in
+the new version is loaded (see Predistortion filter).
+
+A shadow write to SECTION[c][k] is followed by 11 cycles in which the bank
+derives that section's coefficients with its one multiplier. A calibration
+or opcode-table write behind it, and a commit copy, wait until the
+derivation is done; reads are served.
+
 Calibration registers
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1427,9 +1574,33 @@ layout).
      - DISC[q]
      - Readout tone of qubit ``q``: [15:0] cos, [31:16] sin (signed), [63:32]
        threshold (signed)
+   * - 0x200 + 0x40c
+     - FILTER[c]
+     - Channel ``c``: [0] filter enable
+   * - 0x208 + 0x40c
+     - TAPS_LO[c]
+     - Taps ``H_0`` [15:0], ``H_1`` [31:16], ``H_2`` [47:32], ``H_3``
+       [63:48] (signed)
+   * - 0x210 + 0x40c
+     - TAPS_HI[c]
+     - Taps ``H_4`` to ``H_7``, in the same places
+   * - 0x218 + 0x40c + 8k
+     - SECTION[c][k]
+     - Section ``k`` (0 to 3): [23:0] pole ``P``, [47:32] gain ``G``
+       (signed)
+   * - 0x600
+     - FILTER_DIRTY
+     - [15:0] channels whose filter registers were written since the copy
+       that last took them (read only, shadow window only)
+   * - 0x608
+     - FILTER_SETTLING
+     - [15:0] channels whose filter is not settled, in the cycle the read is
+       served (read only, shadow window only)
 
-All calibration registers reset to zero on ``rst_n`` and keep their values
-through a core reset.
+All calibration registers and FILTER_DIRTY reset to zero on ``rst_n`` and
+keep their values through a core reset. Offset 0x238 + 0x40c is reserved.
+The active window reads the registered pole and gain, not the derived
+coefficients.
 
 Example: the Bell-state program
 -------------------------------
