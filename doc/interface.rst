@@ -1110,7 +1110,11 @@ and the roundings add less than one LSB, so the state needs no clamp.
 
 **Settling.** A channel's filter is settled when its input has been constant
 for the last three cycles and every section state is zero. Its output is then
-``sat16((D x + 2^13) >>> 14)``, the settled value of ``x``. With ``N`` the
+``sat16((D x + 2^13) >>> 14)``, the settled value of ``x``. The state refers to
+the word on the flux bus: a channel is settled in cycle ``C`` when the words
+``x`` of DAC cycles ``C - 2`` to ``C`` are flat and equal and ``L[C - 1]`` and
+``L[C]`` of every section that is on are zero, so the bus shows the settled
+value in ``C`` and holds it while ``x`` stays constant. With ``N`` the
 largest over the channel's sections that are on of
 ``ceil(18 ln 2 / ln(2^32 / A_8))``, an enabled filter is settled no later than
 ``2 N + 12`` cycles after the last DAC cycle whose word ``x`` differs from the
