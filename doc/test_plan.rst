@@ -172,6 +172,30 @@ Calibration bank
      - ``calib_bank: opcode_reads_every_cycle``
    * - A register bus write is acknowledged with zero read data
      - ``calib_bank: write_acknowledge_carries_no_data``
+   * - Filter registers: reset values, field masks and strobes in the shadow
+       window, the reserved word, read-only FILTER_DIRTY and FILTER_SETTLING,
+       the active window after a commit, and rst_n clearing them
+     - ``calib_filter: filter_registers_read_back``
+   * - Derived coefficients ``A_1`` to ``A_8`` and ``B_1`` to ``B_4`` and
+       ``filter_on`` bit-exact to an independent derivation, for random poles
+       above and below the pole limit and gains at their extremes
+     - ``calib_filter: derived_coefficients_match``
+   * - FILTER_DIRTY set by a write to each filter register kind (unchanged
+       data and zero strobes too), cleared in ``S``, and set again by a write
+       held during the copy
+     - ``calib_filter: dirty_bits_follow_writes_and_commits``
+   * - FILTER_SETTLING reads the settling input. A dirty settling channel
+       holds the copy until it settles (``S`` is the cycle it falls), a
+       filter write in the start cycle counts as dirty, and settling channels
+       that are not dirty never delay a commit
+     - ``calib_filter: settling_holds_only_dirty_commits``
+   * - ``filter_load`` marks exactly the dirty channels in ``S + 2``, with
+       the new settings active from ``S + 2``, also at a shot boundary
+     - ``calib_filter: load_pulses_in_s_plus_2``
+   * - A SECTION, TONE or opcode-table write behind a SECTION write is
+       performed 12 cycles after it, a read is served at once, and a commit
+       behind it starts 12 cycles after it
+     - ``calib_filter: derivation_holds_writes_and_commits``
    * - Commit at a shot boundary of a running program
      - ``quantum_issue: commit_at_shot``
    * - No pulse or window mixes versions over 2,000 random commits
@@ -436,6 +460,31 @@ Flux
      - ``flux: offset_commit_moves_held_output``
    * - Envelope reads between pulses, core reset and ``rst_n`` mid-pulse
      - ``flux: host_access_and_resets``
+   * - Random pulses and flat tops with about half the channels filtered,
+       every word bit-exact to the release 1.0 flux model followed by the
+       filter model, and ``filter_settling`` equal to the model's settled flag
+       one cycle later, always under ``busy``
+     - ``flux_filtered: filtered_random_pulses``
+   * - Pulses at the four-cycle spacing through strong sections that clamp
+       the output and set SAT
+     - ``flux_filtered: filtered_back_to_back``
+   * - The first filtered sample of a pulse at its own DAC cycle and
+       position, at all four positions
+     - ``flux_filtered: first_filtered_sample_on_time``
+   * - Offset changes reach an enabled filter's input five cycles on and a
+       disabled channel's word one cycle on
+     - ``flux_filtered: offset_reaches_filter_five_cycles_on``
+   * - Commits that enable, change and disable filters, with ``filter_load``
+       in ``S + 2`` and the settled value from ``S + 3``, and offset steps on
+       enabled channels in the same commit
+     - ``flux_filtered: commits_load_filters``
+   * - Core reset in mid-tail shows the settled value of the offset and
+       leaves the filter settled, a pulse right after it, and ``rst_n``
+       clears the bus
+     - ``flux_filtered: resets_in_mid_tail``
+   * - A 2 us section after a full-scale step settles within ``2 N + 12``
+       cycles of the last change, with ``busy`` high throughout
+     - ``flux_filtered: long_tail_settles_in_bound``
 
 .. list-table::
    :header-rows: 1
@@ -450,6 +499,89 @@ Flux
      - An offset change on an idle channel
    * - ``cp_flux_saturation``
      - A saturated output sample
+
+Flux predistortion filter
+-------------------------
+
+The filter's model (``rqc_model.filter``) is checked on its own by ``make
+test-model`` before the RTL is compared with it. Its block arithmetic is
+compared with a second, sample-by-sample transcription of the specification
+written without the model's state, its derived coefficients with a float
+computation, and its output with a double-precision filter (SciPy) with the
+same register values. The unit test drives ``rqc_flux_filter`` as a flux
+channel does, with ``x`` and ``w`` five cycles ahead of the DAC cycle, and
+compares every word, SAT and the settled flag with the model in every cycle,
+and every unsaturated sample with SciPy. SAT is not compared during a reset
+or in the four cycles after a load, where the specification does not give
+it. Random seeds are fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Derived coefficients within their rounding of the float values, and
+       the specification's figures for the pole limit and a 2 us tail
+     - ``model: test_derive_matches_float``,
+       ``model: test_pole_limit_and_settle_figures``
+   * - Block arithmetic equal to the per-sample transcription, derived and
+       raw coefficients
+     - ``model: test_block_arithmetic_matches_transcription``
+   * - Within 2 LSB of SciPy for steps at every supported time constant,
+       the pole limit included, and for random streams
+     - ``model: test_step_within_2_lsb_of_scipy``,
+       ``model: test_random_streams_within_2_lsb_of_scipy``,
+       ``model: test_longest_tail_within_2_lsb_of_scipy``
+   * - Settling within ``2 N + 12`` cycles, and the state bound
+     - ``model: test_settles_within_bound``,
+       ``model: test_state_stays_bounded``
+   * - The coefficient routine corrects a two-stage line (amplitudes up to
+       5%, 20 ns to 2 us) within 0.1% of the step on every sample
+     - ``model: test_routine_corrects_two_stage_line``,
+       ``model: test_routine_example``
+   * - Random taps, poles up to the limit and gains, random pulse streams
+       with steps at all four positions, flat tops and back-to-back pulses
+     - ``flux_filter: random_coefficients_and_pulses``
+   * - A full-scale step at the pole limit, settled flag against the bound
+     - ``flux_filter: longest_time_constant_settles``
+   * - Each section off alone, by its gain and by ``section_on`` with raw B
+     - ``flux_filter: each_section_off``
+   * - Output saturation with SAT, and SAT from a clamped ``x``
+     - ``flux_filter: output_saturation``
+   * - A and B that no single pole gives
+     - ``flux_filter: raw_coefficients``
+   * - The disabled path with the live offset, and disabling in a tail
+     - ``flux_filter: disabled_path``
+   * - Loads inside a tail, at rest and with a moved offset
+     - ``flux_filter: load_mid_stream_and_at_rest``
+   * - Core reset and block reset in a tail, with the words of the first
+       cycles after each
+     - ``flux_filter: core_reset_in_tail``,
+       ``flux_filter: block_reset_in_tail``
+   * - ``test_mode`` high gives the words of the gated run
+     - ``flux_filter: test_mode_open``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``cp_filter_load_enabled``
+     - A load while the filter is not settled
+   * - ``cp_filter_load_at_rest``
+     - A load of a settled filter
+   * - ``cp_filter_settle``
+     - The settled flag rising on an enabled filter
+   * - ``cp_filter_section_off``
+     - Some but not all sections on in a tail
+   * - ``cp_filter_output_saturation``
+     - SAT from an enabled filter
+   * - ``cp_filter_disable_in_tail``
+     - The filter disabled before it settled
+   * - ``cp_filter_core_reset_in_tail``
+     - A core reset while the filter is not settled
+   * - ``cp_filter_test_mode``
+     - An unsettled filter with ``test_mode`` high
 
 Readout
 -------

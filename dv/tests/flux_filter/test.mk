@@ -1,0 +1,6 @@
+TESTS += flux_filter
+flux_filter_TOP := rqc_flux_filter
+flux_filter_FILES := rtl/rqc_flux.f dv/tests/flux_filter/rqc_flux_filter_cover.sv
+flux_filter_MODULE := test_flux_filter
+flux_filter_DUT := rqc_flux_filter
+flux_filter_TIMEOUT := 900

@@ -1,0 +1,588 @@
+"""Flux predistortion filter unit test: every word against the filter model, and SciPy where it can."""
+
+import math
+import random
+from collections import deque
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from rqc_model import filter as flt
+from rqc_model.dsp import saturate, signed
+
+CLOCK_NS = 2.78
+LEAD = 5
+TAPS = 8
+SECTIONS = 4
+LONGEST = 0xFFFE00
+IDENTITY = [0x4000] + [0] * 7
+
+# Words of the random test, for the run with test_mode high
+RANDOM_WORDS = {}
+
+
+def watchdog(cycles):
+    """Simulated-time limit of a test, from its cycle count."""
+    return dict(timeout_time=int(cycles * CLOCK_NS / 1000) + 20, timeout_unit="us")
+
+
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (index * width)
+    return word
+
+
+def unpack(word, width, count):
+    return [signed(word >> (index * width), width) for index in range(count)]
+
+
+def pole_for(tau_samples):
+    return min(int(round(2**24 * math.exp(-1.0 / tau_samples))), flt.PMAX)
+
+
+class Config:
+    """One set of coefficient port values and the model that goes with it."""
+
+    def __init__(self, taps, sections=None, raw=None):
+        self.taps = [t & 0xFFFF for t in taps]
+        self.sections = sections
+        if sections is not None:
+            derived = [flt.derive(pole, gain) for pole, gain in sections]
+            self.a = [a for a, _ in derived]
+            self.b = [b for _, b in derived]
+            self.on = [signed(gain, 16) != 0 for _, gain in sections]
+        else:
+            self.a, self.b, self.on = raw
+
+    def model(self):
+        if self.sections is not None:
+            return flt.FluxFilter(self.taps, self.sections)
+        return flt.FluxFilter.from_coefficients(self.taps, self.a, self.b, self.on)
+
+    def ports(self):
+        coef_a = pack([a for section in self.a for a in section], 32)
+        coef_b = pack([b for section in self.b for b in section], 25)
+        on = sum(1 << k for k, value in enumerate(self.on) if value)
+        return pack(self.taps, 16), on, coef_a, coef_b
+
+
+class Inputs:
+    __slots__ = ("offset", "enable", "load", "config", "core", "block", "x", "x_sat", "w")
+
+
+class Bench:
+    """Drives rqc_flux_filter as the flux channel does and checks every output word."""
+
+    def __init__(self, dut, seed, test_mode=0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.test_mode = test_mode
+        self.cycle = 0
+        self.errors = 0
+        self.checked = 0
+        self.compared = 0
+        self.worst = 0.0
+        self.inputs = {}
+        self.upcoming = deque()
+        self.level = 0
+        self.offset = 0
+        self.enable = 0
+        self.config = Config(IDENTITY, [(0, 0)] * SECTIONS)
+        self.load_now = False
+        self.core = False
+        self.block = False
+        self.model = None
+        self.hold = None
+        self.segment = None
+        self.settled_rises = []
+        self.last_x_change = None
+        self.written = {}
+        self.words = []
+
+    def error(self, text, *args):
+        self.errors += 1
+        if self.errors <= 12:
+            self.dut._log.error("cycle %d: " + text, self.cycle, *args)
+
+    def write(self, name, value):
+        if self.written.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.written[name] = value
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.lane_clk, CLOCK_NS, unit="ns").start(start_high=False))
+        self.block = True
+        for _ in range(4):
+            await self.step()
+        self.block = False
+
+    # Stimulus
+
+    def queue_levels(self, cycles, amplitude, base=0, runs=(1, 40)):
+        """Flat levels of w changing at any sample, from one-sample spikes to flat tops."""
+        samples = []
+        level = self.level
+        while len(samples) < 4 * cycles:
+            samples += [level] * self.rng.randint(*runs)
+            if self.rng.random() < 0.35:
+                level = base
+            else:
+                level = self.rng.randint(-amplitude, amplitude)
+        samples = samples[:4 * cycles]
+        for start in range(0, len(samples), 4):
+            self.upcoming.append(samples[start:start + 4])
+        self.level = samples[-1]
+
+    def queue_flat(self, cycles, level):
+        for _ in range(cycles):
+            self.upcoming.append([level] * 4)
+        self.level = level
+
+    def set_config(self, config, enable=1, load=True):
+        """Coefficients change only with a load or while disabled, as at a commit."""
+        self.config = config
+        self.enable = enable
+        self.load_now = load
+
+    # One cycle
+
+    async def step(self):
+        dut = self.dut
+        await RisingEdge(dut.lane_clk)
+        t = self.cycle
+        now = Inputs()
+        now.offset = self.offset
+        now.enable = self.enable
+        now.load = self.load_now
+        now.config = self.config
+        now.core = self.core or self.block
+        now.block = self.block
+        self.load_now = False
+
+        # Channel words for DAC cycle t + LEAD
+        before = self.inputs.get(t - 1)
+        if before is not None and before.core:
+            w = [0] * 4
+            self.upcoming.clear()
+            self.level = 0
+        else:
+            w = self.upcoming.popleft() if self.upcoming else [self.level] * 4
+        x = []
+        x_sat = False
+        for value in w:
+            clipped, flag = saturate(signed(now.offset, 16) + value, 16)
+            x.append(clipped)
+            x_sat = x_sat or flag
+        now.x, now.x_sat, now.w = x, x_sat, w
+        self.inputs[t] = now
+        self.inputs.pop(t - 16, None)
+
+        taps, on, coef_a, coef_b = now.config.ports()
+        self.write("rst_n", 0 if now.block else 1)
+        self.write("core_rst_n", 0 if now.core else 1)
+        self.write("test_mode", self.test_mode)
+        self.write("enable", now.enable)
+        self.write("taps", taps)
+        self.write("section_on", on)
+        self.write("coef_a", coef_a)
+        self.write("coef_b", coef_b)
+        self.write("offset", now.offset & 0xFFFF)
+        self.write("load", int(now.load))
+        self.write("x_next", pack(x, 16))
+        self.write("x_sat_next", int(x_sat))
+        self.write("w_next", pack(w, 17))
+
+        await ReadOnly()
+        self.check(t)
+        self.cycle += 1
+
+    def word_of(self, cycle):
+        """x, x_sat and w of DAC cycle `cycle`, as presented LEAD cycles before."""
+        presented = self.inputs.get(cycle - LEAD)
+        if presented is None:
+            return [0] * 4, False, [0] * 4
+        return presented.x, presented.x_sat, presented.w
+
+    def reload(self, config, value):
+        self.close_segment()
+        self.model = config.model()
+        self.model.load(value)
+        self.segment = (config, value, [], [])
+
+    def close_segment(self):
+        if self.segment is None:
+            return
+        config, before, xs, ys = self.segment
+        self.segment = None
+        if config.sections is None or not xs:
+            return
+        want = flt.reference(config.taps, config.sections, xs, before)
+        got = np.array(ys)
+        usable = (np.abs(got) < 32767) & (np.abs(want) < 32767)
+        if usable.any():
+            difference = float(np.max(np.abs(got[usable] - want[usable])))
+            self.worst = max(self.worst, difference)
+            self.compared += int(usable.sum())
+            if difference > 2.0:
+                self.error("%.2f LSB from SciPy over %d samples", difference, len(xs))
+
+    def check(self, t):
+        dut = self.dut
+        prev = self.inputs.get(t - 1)
+        if prev is None:
+            return
+        x, x_sat, w = self.word_of(t)
+        got = int(dut.dac_data.value)
+        got_sat = int(dut.sat_pulse.value)
+        got_settled = int(dut.settled.value)
+        check_sat = True
+        check_settled = not prev.core and prev.enable == self.inputs[t].enable
+
+        if prev.block:
+            self.reload(prev.config, 0)
+            self.hold = None
+            want, want_sat = [0] * 4, False
+            want_settled = 1
+        elif prev.core:
+            offset = signed(prev.offset, 16)
+            self.reload(prev.config, offset)
+            self.hold = None
+            want = [self.model.settled_value(offset) if prev.enable else offset] * 4
+            want_sat, check_sat = False, False
+            want_settled = 1
+        elif prev.load and prev.enable:
+            # The bench keeps x_next flat in a load cycle
+            loaded = prev.x[0]
+            self.reload(prev.config, loaded)
+            self.hold = (t + 3, [self.model.settled_value(loaded)] * 4)
+            want, check_sat = self.hold[1], False
+            want_sat = False
+            want_settled = int(self.model.settled)
+        elif self.hold is not None and t <= self.hold[0]:
+            want, check_sat, want_sat = self.hold[1], False, False
+            want_settled = int(self.model.settled)
+        elif not prev.enable:
+            self.close_segment()
+            self.model = None
+            out = [saturate(signed(prev.offset, 16) + value, 16) for value in w]
+            want = [value for value, _ in out]
+            want_sat = any(flag for _, flag in out)
+            want_settled = 1
+        elif self.model is None:
+            self.error("bench fault: enabled without a load")
+            return
+        else:
+            self.hold = None
+            want, clamped = self.model.step(x)
+            want_sat = clamped or x_sat
+            want_settled = int(self.model.settled)
+            if self.segment is not None:
+                self.segment[2].extend(x)
+                self.segment[3].extend(want)
+            for value in self.model.state:
+                if max(abs(value[0]), abs(value[1])) >= 2**32:
+                    self.error("model state %s leaves the specified range; the case is invalid", value)
+
+        word = pack(want, 16)
+        self.words.append(got)
+        if got != word:
+            self.error("dac_data %s, model %s (x %s)", unpack(got, 16, 4), want, x)
+        if check_sat and got_sat != int(want_sat):
+            self.error("sat_pulse %d, model %d", got_sat, int(want_sat))
+        if check_settled and not prev.block:
+            if got_settled != want_settled:
+                self.error("settled %d, model %d", got_settled, want_settled)
+        if prev.enable and not prev.core:
+            previous = self.word_of(t - 1)[0]
+            if x != previous:
+                self.last_x_change = t
+            if got_settled and not self.last_settled:
+                self.settled_rises.append((self.last_x_change, t))
+        self.last_settled = got_settled
+        self.checked += 1
+
+    last_settled = 0
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_until_settled(self, limit):
+        """Step until the model is settled with nothing more queued, or limit cycles."""
+        await self.run(LEAD + 1)
+        for _ in range(limit):
+            await self.step()
+            if self.model is None or (self.model.settled and not self.upcoming and self.hold is None):
+                return True
+        return False
+
+    def finish(self):
+        self.close_segment()
+        self.dut._log.info("%d cycles checked, %d samples against SciPy (worst %.2f LSB), %d errors",
+                           self.checked, self.compared, self.worst, self.errors)
+        assert self.checked > 0
+        assert self.errors == 0
+
+
+# Coefficients across the supported ranges
+
+def random_sections(rng, longest=False):
+    sections = []
+    for _ in range(SECTIONS):
+        kind = rng.randrange(5)
+        if kind == 0:
+            pole = rng.randrange(1 << 24)
+        elif kind == 1:
+            pole = rng.randrange(flt.PMAX - 4096, 1 << 24)
+        else:
+            pole = pole_for(math.exp(rng.uniform(0, math.log(3000))))
+        if longest:
+            pole = LONGEST
+        gain = rng.randint(-32768, 32767)
+        if rng.random() < 0.2:
+            gain = rng.randint(-2000, 2000)
+        sections.append((pole, gain & 0xFFFF))
+    return sections
+
+
+def random_taps(rng, wide=False):
+    if wide:
+        return [rng.randint(-32768, 32767) for _ in range(TAPS)]
+    taps = [rng.randint(-1500, 1500) for _ in range(TAPS)]
+    taps[0] = 16384 - sum(taps[1:]) + rng.randint(-800, 800)
+    return taps
+
+
+def short_sections(rng):
+    return [(pole_for(rng.uniform(2, 300)), rng.randint(-20000, 20000) & 0xFFFF) for _ in range(SECTIONS)]
+
+
+def raw_config(rng, sections_on=None):
+    """Coefficients that no single pole gives, kept inside the state bound for x within 1,500."""
+    a_sets, b_sets = [], []
+    for _ in range(SECTIONS):
+        a = [rng.randrange(1 << 32) for _ in range(7)] + [rng.randrange(1 << 31)]
+        a_sets.append(a)
+        b_sets.append([rng.randint(-(1 << 20), 1 << 20) for _ in range(4)])
+    on = sections_on or [rng.random() < 0.8 for _ in range(SECTIONS)]
+    return Config(random_taps(rng), raw=(a_sets, b_sets, on))
+
+
+# Tests
+
+async def random_body(bench, configs=6, cycles=1400):
+    rng = bench.rng
+    for index in range(configs):
+        config = Config(random_taps(rng, wide=index == configs - 1), random_sections(rng))
+        bench.offset = rng.randint(-3000, 3000)
+        bench.queue_flat(3, bench.level)
+        await bench.run(LEAD + 2)
+        bench.set_config(config)
+        await bench.run(1)
+        bench.queue_levels(cycles // 2, 12000)
+        bench.queue_levels(cycles // 4, 9000, runs=(1, 6))
+        bench.queue_levels(cycles // 4, 9000, runs=(30, 200))
+        await bench.run(cycles + LEAD)
+
+
+@cocotb.test(**watchdog(12000))
+async def random_coefficients_and_pulses(dut):
+    """Random taps, poles and gains, random pulse streams with steps at every position."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    await random_body(bench)
+    RANDOM_WORDS["gated"] = bench.words
+    bench.finish()
+
+
+@cocotb.test(**watchdog(106000))
+async def longest_time_constant_settles(dut):
+    """One section at the pole limit after a full-scale step settles within 2N + 12 cycles."""
+    bench = Bench(dut, 2)
+    await bench.start()
+    bench.offset = 0
+    bench.queue_flat(8, -32768)
+    await bench.run(8)
+    config = Config(IDENTITY, [(LONGEST, (-600) & 0xFFFF), (0, 0), (0, 0), (0, 0)])
+    bench.set_config(config)
+    await bench.run(LEAD + 4)
+    bench.queue_flat(2, -32768)
+    bench.upcoming.append([-32768, 32767, 32767, 32767])
+    bench.queue_flat(1, 32767)
+    bound = config.model().settle_bound()
+    settled = await bench.run_until_settled(bound + 40)
+    await bench.run(20)
+    assert settled, "the model did not settle"
+    rises = [rise for rise in bench.settled_rises if rise[0] is not None]
+    assert rises, "settled never rose after the step"
+    last_change, rise = rises[-1]
+    dut._log.info("settled %d cycles after the last changed word, bound %d", rise - last_change, bound)
+    if rise - last_change > bound:
+        bench.error("settle took %d cycles, bound %d", rise - last_change, bound)
+    bench.finish()
+
+
+@cocotb.test(**watchdog(9000))
+async def each_section_off(dut):
+    """Each section off alone, from its gain and with raw B left nonzero."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    rng = bench.rng
+    for k in range(SECTIONS):
+        sections = random_sections(rng)
+        sections[k] = (sections[k][0], 0)
+        bench.set_config(Config(random_taps(rng), sections))
+        await bench.run(1)
+        bench.queue_levels(400, 10000)
+        await bench.run(400 + LEAD)
+        on = [True] * SECTIONS
+        on[k] = False
+        bench.set_config(raw_config(rng, on))
+        await bench.run(1)
+        bench.queue_levels(400, 1500)
+        await bench.run(400 + LEAD)
+    bench.finish()
+
+
+@cocotb.test(**watchdog(6000))
+async def output_saturation(dut):
+    """Wide taps and large gains clamp the output, and a clamped x sets SAT on its own."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    rng = bench.rng
+    for index in range(4):
+        taps = random_taps(rng, wide=True) if index % 2 else [0x7FFF] + [0] * 7
+        sections = [(pole_for(rng.uniform(2, 200)), rng.choice([0x7FFF, 0x8000])) for _ in range(SECTIONS)]
+        bench.offset = rng.choice([-20000, 0, 20000])
+        bench.set_config(Config(taps, sections))
+        await bench.run(1)
+        bench.queue_levels(700, 32768)
+        await bench.run(700 + LEAD)
+    bench.finish()
+
+
+@cocotb.test(**watchdog(8000))
+async def raw_coefficients(dut):
+    """A and B that no single pole gives, every section on."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    for _ in range(5):
+        bench.set_config(raw_config(bench.rng, [True] * SECTIONS))
+        await bench.run(1)
+        bench.queue_levels(1200, 1500)
+        await bench.run(1200 + LEAD)
+    bench.finish()
+
+
+@cocotb.test(**watchdog(8000))
+async def disabled_path(dut):
+    """Disabled, the word is the live offset plus w, and disabling in a tail drops the filter at once."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    rng = bench.rng
+    for _ in range(300):
+        bench.offset = rng.randint(-32768, 32767) if rng.random() < 0.3 else bench.offset
+        bench.queue_levels(4, 32768)
+        await bench.run(4)
+    bench.offset = 0
+    bench.queue_flat(LEAD + 1, 0)
+    await bench.run(LEAD + 1)
+    for _ in range(4):
+        bench.set_config(Config(random_taps(rng), random_sections(rng)))
+        await bench.run(1)
+        bench.queue_levels(150, 12000)
+        await bench.run(150 + LEAD)
+        bench.enable = 0
+        for _ in range(100):
+            bench.offset = rng.randint(-20000, 20000) if rng.random() < 0.1 else bench.offset
+            await bench.run(1)
+    bench.finish()
+
+
+@cocotb.test(**watchdog(8000))
+async def load_mid_stream_and_at_rest(dut):
+    """Loads with new settings inside a tail, at rest, and with a moved offset."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    rng = bench.rng
+    bench.set_config(Config(random_taps(rng), short_sections(rng)))
+    await bench.run(1)
+    for index in range(10):
+        bench.queue_levels(200, 12000)
+        await bench.run(200 + LEAD)
+        if index % 3 == 2:
+            assert await bench.run_until_settled(3000), "the model did not settle"
+            await bench.run(3)
+        # flat words around the load cycle
+        bench.queue_flat(LEAD + 2, bench.level)
+        await bench.run(LEAD)
+        if index % 2:
+            bench.offset = rng.randint(-4000, 4000)
+        sections = short_sections(rng) if index % 3 == 1 else bench.config.sections
+        bench.set_config(Config(random_taps(rng), sections))
+        await bench.run(12)
+    bench.finish()
+
+
+async def reset_in_tail(bench, block):
+    rng = bench.rng
+    config = Config(random_taps(rng), [(pole_for(rng.uniform(300, 3000)), rng.randint(-8000, 8000) & 0xFFFF)
+                                        for _ in range(SECTIONS)])
+    bench.offset = rng.randint(-5000, 5000)
+    bench.set_config(config)
+    await bench.run(1)
+    for _ in range(4):
+        bench.queue_levels(60, 12000)
+        await bench.run(60)
+        if block:
+            bench.block = True
+        else:
+            bench.core = True
+        await bench.run(1)
+        bench.offset = 0 if block else rng.randint(-12000, 12000)
+        await bench.run(rng.randint(1, 4))
+        if not block:
+            bench.offset = rng.randint(-12000, 12000)
+        await bench.run(LEAD + 1 + rng.randint(0, 4))
+        bench.block = False
+        bench.core = False
+        for _ in range(12):
+            await bench.run(1)
+        bench.queue_levels(60, 12000)
+        await bench.run(60 + LEAD)
+
+
+@cocotb.test(**watchdog(4000))
+async def core_reset_in_tail(dut):
+    """Core reset in a tail with the offset moving, and the words of the first cycles after it."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    await reset_in_tail(bench, block=False)
+    bench.enable = 0
+    await reset_in_tail(bench, block=False)
+    bench.finish()
+
+
+@cocotb.test(**watchdog(4000))
+async def block_reset_in_tail(dut):
+    """Block reset in a tail clears the sections, so the bus leaves the reset at zero."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    await reset_in_tail(bench, block=True)
+    bench.finish()
+
+
+@cocotb.test(**watchdog(12000))
+async def test_mode_open(dut):
+    """With test_mode high every gate is open and the words are those of the gated run."""
+    bench = Bench(dut, 1, test_mode=1)
+    await bench.start()
+    await random_body(bench)
+    gated = RANDOM_WORDS.get("gated")
+    if gated is not None and gated != bench.words:
+        bench.error("words differ from the run with test_mode low")
+    bench.finish()
