@@ -333,16 +333,17 @@
 `define RQC_CAL_DISC_SIN      31:16
 `define RQC_CAL_DISC_THR      63:32
 `define RQC_CAL_FILTER        11'h200
+`define RQC_CAL_TAPS_LO       11'h208
+`define RQC_CAL_TAPS_HI       11'h210
+`define RQC_CAL_SECTION       11'h218
 `define RQC_CAL_FILTER_STRIDE 11'h040
-`define RQC_CAL_FILTER_CTRL   11'h000
-`define RQC_CAL_FILTER_TAPS0  11'h008
-`define RQC_CAL_FILTER_TAPS1  11'h010
-`define RQC_CAL_FILTER_SECT   11'h018
+`define RQC_CAL_SECTION_STRIDE 11'h008
 `define RQC_CAL_FILTER_DIRTY  11'h600
-`define RQC_CAL_FILTER_SETTLE 11'h608
+`define RQC_CAL_FILTER_SETTLING 11'h608
 `define RQC_CAL_FILTER_EN     0
-`define RQC_CAL_SECT_POLE     23:0
-`define RQC_CAL_SECT_GAIN     47:32
+`define RQC_CAL_SECTION_POLE  23:0
+`define RQC_CAL_SECTION_GAIN  47:32
+`define RQC_CAL_SECTION_POLE_MAX 24'hFFFE00
 
 // Flux predistortion filter
 `define RQC_FILTER_TAPS       8
@@ -354,7 +355,7 @@
 `define RQC_FILTER_A_W        32
 `define RQC_FILTER_B_COUNT    4
 `define RQC_FILTER_B_W        25
-`define RQC_FILTER_POLE_MAX   24'hFFFE00
+`define RQC_FILTER_SECTION_STORE_W 364
 
 // Register fields without a define above
 `define RQC_START_PC_PC       13:0

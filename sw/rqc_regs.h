@@ -260,19 +260,23 @@
 #define RQC_CAL_TONE                0x000u
 #define RQC_CAL_FLUX                0x100u
 #define RQC_CAL_DISC                0x180u
-#define RQC_CAL_FILTER(c)           (0x200u + 0x40u * (c))
-#define RQC_CAL_FILTER_TAPS_LO(c)   (0x208u + 0x40u * (c))
-#define RQC_CAL_FILTER_TAPS_HI(c)   (0x210u + 0x40u * (c))
-#define RQC_CAL_FILTER_SECTION(c, k) (0x218u + 0x40u * (c) + 8u * (k))
+/* Flux channel c's filter rows at + c * RQC_CAL_FILTER_STRIDE, section k at
+ * + k * RQC_CAL_SECTION_STRIDE */
+#define RQC_CAL_FILTER              0x200u
+#define RQC_CAL_TAPS_LO             0x208u
+#define RQC_CAL_TAPS_HI             0x210u
+#define RQC_CAL_SECTION             0x218u
+#define RQC_CAL_FILTER_STRIDE       0x040u
+#define RQC_CAL_SECTION_STRIDE      0x008u
 #define RQC_CAL_FILTER_DIRTY        0x600u
 #define RQC_CAL_FILTER_SETTLING     0x608u
 #define RQC_CAL_FILTER_EN_SHIFT     0
 #define RQC_CAL_FILTER_EN_MASK      0x1ull
-#define RQC_CAL_SECT_POLE_SHIFT     0
-#define RQC_CAL_SECT_POLE_MASK      0xffffffull
-#define RQC_CAL_SECT_GAIN_SHIFT     32
-#define RQC_CAL_SECT_GAIN_MASK      0xffffull
-#define RQC_FILTER_POLE_MAX         0xfffe00u
+#define RQC_CAL_SECTION_POLE_SHIFT  0
+#define RQC_CAL_SECTION_POLE_MASK   0xffffffull
+#define RQC_CAL_SECTION_GAIN_SHIFT  32
+#define RQC_CAL_SECTION_GAIN_MASK   0xffffull
+#define RQC_CAL_SECTION_POLE_MAX    0xfffe00u
 #define RQC_CAL_TONE_FREQ_SHIFT     0
 #define RQC_CAL_TONE_FREQ_MASK      0xffffffffull
 #define RQC_CAL_TONE_AMP_SHIFT      32
