@@ -85,3 +85,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*res_*shot*"
 // the upper write data and strobes are not taken
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wdata'[63:44]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wstrb'[7:6]*"
+
+// Filter derivation: the low bits dropped by the rounding shifts of A and B,
+// and the two top bits, which only copy the sign for every operand range
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_calib_derive.v" -match "*'rounded'*"

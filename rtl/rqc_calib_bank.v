@@ -7,39 +7,50 @@
 // timeline is drained and the core is stopped or waiting at a shot boundary.
 // It copies the registers in its first cycle and the table one entry a cycle
 // under copy_busy, then steps the version. Shadow writes and table reads that
-// arrive during the copy are held, unacknowledged, until it ends.
-module rqc_calib_bank (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          test_mode,
+// arrive during the copy are held, unacknowledged, until it ends, and so are
+// writes behind a filter section's derivation.
+module rqc_calib_bank #(
+    parameter FILTER_CHANNELS = `RQC_NUM_FLUX
+) (
+    input  wire                                                              clk,
+    input  wire                                                              rst_n,
+    input  wire                                                              test_mode,
     // Register bus target
-    input  wire                          rb_cal_req,
-    input  wire                          rb_we,
-    input  wire [   `RQC_AXI_ADDR_W-1:0] rb_addr,
-    input  wire [                  63:0] rb_wdata,
-    input  wire [                   7:0] rb_wstrb,
-    output wire                          rb_cal_ack,
-    output wire [                  63:0] rb_cal_rdata,
+    input  wire                                                              rb_cal_req,
+    input  wire                                                              rb_we,
+    input  wire [                                       `RQC_AXI_ADDR_W-1:0] rb_addr,
+    input  wire [                                                      63:0] rb_wdata,
+    input  wire [                                                       7:0] rb_wstrb,
+    output wire                                                              rb_cal_ack,
+    output wire [                                                      63:0] rb_cal_rdata,
     // Commit
-    input  wire                          commit_pending,
-    input  wire                          core_running,
-    input  wire                          issue_at_shot,
-    input  wire                          timeline_drained,
-    output wire                          copy_busy,
-    output wire                          commit_done_pulse,
-    output wire [    `RQC_VERSION_W-1:0] version,
+    input  wire                                                              commit_pending,
+    input  wire                                                              core_running,
+    input  wire                                                              issue_at_shot,
+    input  wire                                                              timeline_drained,
+    output wire                                                              copy_busy,
+    output wire                                                              commit_done_pulse,
+    output wire [                                        `RQC_VERSION_W-1:0] version,
     // Opcode read
-    input  wire                          op_rd_en,
-    input  wire [                   7:0] op_rd_addr,
-    output wire [   `RQC_OP_ENTRY_W-1:0] op_rd_data,
+    input  wire                                                              op_rd_en,
+    input  wire [                                                       7:0] op_rd_addr,
+    output wire [                                       `RQC_OP_ENTRY_W-1:0] op_rd_data,
     // Active values
-    output wire [ `RQC_NUM_TONES*32-1:0] tone_freq,
-    output wire [ `RQC_NUM_TONES*16-1:0] tone_amp,
-    output wire [  `RQC_NUM_FLUX*16-1:0] flux_scale,
-    output wire [  `RQC_NUM_FLUX*16-1:0] flux_offset,
-    output wire [`RQC_NUM_QUBITS*16-1:0] disc_cos,
-    output wire [`RQC_NUM_QUBITS*16-1:0] disc_sin,
-    output wire [`RQC_NUM_QUBITS*32-1:0] disc_thr
+    output wire [                                     `RQC_NUM_TONES*32-1:0] tone_freq,
+    output wire [                                     `RQC_NUM_TONES*16-1:0] tone_amp,
+    output wire [                                      `RQC_NUM_FLUX*16-1:0] flux_scale,
+    output wire [                                      `RQC_NUM_FLUX*16-1:0] flux_offset,
+    output wire [                                    `RQC_NUM_QUBITS*16-1:0] disc_cos,
+    output wire [                                    `RQC_NUM_QUBITS*16-1:0] disc_sin,
+    output wire [                                    `RQC_NUM_QUBITS*32-1:0] disc_thr,
+    // Flux filters
+    input  wire [                                       FILTER_CHANNELS-1:0] filter_settling,
+    output wire [                                       FILTER_CHANNELS-1:0] filter_enable,
+    output wire [                   FILTER_CHANNELS*`RQC_FILTER_TAPS*16-1:0] filter_taps,
+    output wire [                  FILTER_CHANNELS*`RQC_FILTER_SECTIONS-1:0] filter_on,
+    output wire [FILTER_CHANNELS*`RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a,
+    output wire [FILTER_CHANNELS*`RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b,
+    output wire [                                       FILTER_CHANNELS-1:0] filter_load
 );
 
   // Window decode
@@ -57,9 +68,11 @@ module rqc_calib_bank (
   reg [`RQC_VERSION_W-1:0] version_reg;
   wire copy_first;
   wire copy_last;
+  wire deriving;
+  wire filter_hold;
 
   wire commit_start = commit_pending && timeline_drained && (!core_running || issue_at_shot)
-      && !copy_busy_reg && !done_pulse_reg;
+      && !copy_busy_reg && !done_pulse_reg && !filter_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -81,16 +94,18 @@ module rqc_calib_bank (
 
   // Register bus target
   // An access is performed in the cycle it is seen unless it has to wait for
-  // the copy; a table read takes one more cycle for the RAM.
+  // the copy or a derivation; a table read takes one more cycle for the RAM.
   reg pending_reg;
   reg table_rd_wait_reg;
   reg ack_reg;
   reg [63:0] rdata_reg;
   wire [63:0] regs_rdata;
+  wire [63:0] filter_rdata;
   wire [63:0] table_rdata;
 
   wire access = (rb_cal_req || pending_reg) && !table_rd_wait_reg;
-  wire blocked = copy_busy_reg && ((rb_we && (is_shadow || is_table)) || (!rb_we && is_table));
+  wire blocked = (copy_busy_reg && ((rb_we && (is_shadow || is_table)) || (!rb_we && is_table)))
+      || (deriving && rb_we && (is_shadow || is_table));
   wire go = access && !blocked;
   wire go_table_read = go && is_table && !rb_we;
   wire finish = (go && !go_table_read) || table_rd_wait_reg;
@@ -121,7 +136,7 @@ module rqc_calib_bank (
     if (table_rd_wait_reg) begin
       rdata_reg <= table_rdata;
     end else if (go) begin
-      rdata_reg <= (is_shadow || is_active) && !rb_we ? regs_rdata : 64'd0;
+      rdata_reg <= (is_shadow || is_active) && !rb_we ? regs_rdata | filter_rdata : 64'd0;
     end
   end
 
@@ -148,6 +163,32 @@ module rqc_calib_bank (
       .disc_cos   (disc_cos),
       .disc_sin   (disc_sin),
       .disc_thr   (disc_thr)
+  );
+
+  // Flux filter registers
+  rqc_calib_filter #(
+      .CHANNELS(FILTER_CHANNELS)
+  ) u_filter (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .test_mode      (test_mode),
+      .wr_en          (go && rb_we && is_shadow),
+      .index          (rb_addr[10:3]),
+      .wr_data        (rb_wdata),
+      .wr_strb        (rb_wstrb),
+      .rd_active      (is_active),
+      .rd_data        (filter_rdata),
+      .copy_start     (commit_start),
+      .copy           (copy_first),
+      .deriving       (deriving),
+      .commit_hold    (filter_hold),
+      .filter_settling(filter_settling),
+      .filter_enable  (filter_enable),
+      .filter_taps    (filter_taps),
+      .filter_on      (filter_on),
+      .filter_coef_a  (filter_coef_a),
+      .filter_coef_b  (filter_coef_b),
+      .filter_load    (filter_load)
   );
 
   // Opcode table

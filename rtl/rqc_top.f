@@ -11,6 +11,9 @@ rtl/rqc_host_regbus.v
 rtl/rqc_host_lmem.v
 rtl/rqc_host_port.v
 rtl/rqc_calib_regs.v
+rtl/rqc_calib_derive.v
+rtl/rqc_calib_filter_channel.v
+rtl/rqc_calib_filter.v
 rtl/rqc_calib_table.v
 rtl/rqc_calib_bank.v
 rtl/rqc_alu.v
