@@ -1130,17 +1130,22 @@ settings alone.
 **Loading.** A disabled filter holds no state. At either reset, and at a
 commit that leaves a dirty channel's filter enabled, the filter is loaded:
 its input history takes the channel's word ``x``, its sections clear, and the
-bus shows the settled value ``sat16((D x + 2^13) >>> 14)`` of the new
-settings, so no stale sample or step reaches the DAC. During a core reset
-``x`` is ``O`` (``w`` is zero), so each flux bus shows the settled value of its
+bus shows the settled value ``sat16((D x + 2^13) >>> 14)`` under the new
+taps, so no stale sample or step reaches the DAC. During a core reset ``x``
+is ``O`` (``w`` is zero), so each flux bus shows the settled value of its
 active offset where release 1.0 showed the offset, with the same cycles (see
 Reset domains), and the filter leaves the reset settled. A block reset clears
-the calibration, so every filter is disabled and every flux bus is zero. At a
-commit the loading cycle is ``S + 2`` (see Shots and commits) and the bus
-shows the settled value from ``S + 3``. A commit that disables a filter makes
-the bus show ``x`` from ``S + 3``. A commit that changes only the offset of a
-channel with an enabled filter moves ``x`` and the filter corrects that step
-like any other, from DAC cycle ``S + 7``.
+the calibration, so every filter is disabled and every flux bus is zero.
+
+At a commit the loading cycle is ``S + 2`` (see Shots and commits). The
+history takes the word ``x`` of DAC cycle ``S + 3``, which still carries the
+offset active before the commit (the channel is drained, so every word in
+flight is that same word), and the bus shows its settled value from
+``S + 3``. A new offset in the same commit reaches ``x`` from DAC cycle
+``S + 7``, and the filter corrects that step like any other. A commit that
+disables a filter makes the bus show ``x`` from ``S + 3``. A commit that
+changes only the offset of a channel with an enabled filter moves ``x`` and
+the filter corrects that step, also from DAC cycle ``S + 7``.
 
 **Computing coefficients.** A measured line is described as a cascade of
 first-order distortions, each a step response ``1 + a_i exp(-t / tau_i)``.
