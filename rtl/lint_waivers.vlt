@@ -89,3 +89,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wstrb'[7:6]*
 // Filter derivation: the low bits dropped by the rounding shifts of A and B,
 // and the two top bits, which only copy the sign for every operand range
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_calib_derive.v" -match "*'rounded'*"
+
+// Flux filter: low bits dropped by the specified rounding shifts of the state
+// loop, the section terms and the settled value
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_filter.v" -match "*'decay'[31:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_filter.v" -match "*'term_sum'[15:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_filter.v" -match "*'settle_product'[13:0]*"

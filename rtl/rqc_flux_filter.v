@@ -1,0 +1,675 @@
+`include "rqc_defs.vh"
+
+// Predistortion filter of one flux channel: TAPS FIR taps and SECTIONS
+// exponential sections in parallel, four samples a cycle, with the block
+// arithmetic of the specification. Each section state steps two cycles at a
+// time through a two-stage loop, so two interleaved chains share it. A load or
+// a core reset fills the history with one word, clears the sections and holds
+// the settled value on the bus until the older words have left the pipeline.
+module rqc_flux_filter #(
+    parameter TAPS = `RQC_FILTER_TAPS,
+    parameter SECTIONS = `RQC_FILTER_SECTIONS
+) (
+    input  wire                     lane_clk,
+    input  wire                     rst_n,
+    input  wire                     core_rst_n,
+    input  wire                     test_mode,
+    // active settings
+    input  wire                     enable,
+    input  wire [      TAPS*16-1:0] taps,
+    input  wire [     SECTIONS-1:0] section_on,
+    input  wire [SECTIONS*8*32-1:0] coef_a,
+    input  wire [SECTIONS*4*25-1:0] coef_b,
+    input  wire [             15:0] offset,
+    input  wire                     load,
+    // channel words of DAC cycle C, in cycle C - 5
+    input  wire [             63:0] x_next,
+    input  wire                     x_sat_next,
+    input  wire [             67:0] w_next,
+    // out
+    output reg  [             63:0] dac_data,
+    output reg                      sat_pulse,
+    output wire                     settled
+);
+
+  function integer log2_ceil;
+    input integer value;
+    integer remaining;
+    begin
+      log2_ceil = 0;
+      remaining = value - 1;
+      while (remaining > 0) begin
+        log2_ceil = log2_ceil + 1;
+        remaining = remaining >>> 1;
+      end
+    end
+  endfunction
+
+  // Widths
+  localparam integer POSITIONS = `RQC_SAMPLES;
+  localparam integer SAMPLE_W = 16;
+  localparam integer WORD_W = POSITIONS * SAMPLE_W;
+  localparam integer SCALED_W = 17;
+  localparam integer DIFF_W = 17;
+  localparam integer HISTORY = (TAPS > 1) ? TAPS - 1 : 1;
+  localparam integer WINDOW = POSITIONS + HISTORY;
+  localparam integer PAIRS = (TAPS + 1) / 2;
+  localparam integer PAIR_W = 33;
+  localparam integer FIR_W = PAIR_W + log2_ceil(PAIRS);
+  localparam integer SUM_W = FIR_W + log2_ceil(SECTIONS) + 1;
+  localparam integer TAP_SUM_W = SAMPLE_W + log2_ceil(TAPS);
+  localparam integer SETTLE_W = TAP_SUM_W + SAMPLE_W;
+  localparam integer A_W = 32;
+  localparam integer B_W = 25;
+  localparam integer A_COUNT = 8;
+  localparam integer B_COUNT = 4;
+  localparam integer STATE_W = 33;
+  localparam integer DECAY_W = 65;
+  localparam integer HIGH_W = 49;
+  localparam integer LOW_W = 48;
+  localparam integer INJECT_W = 49;
+  localparam integer BD_W = 42;
+  localparam integer TERM_W = 48;
+  localparam integer TERM_OUT_W = 32;
+
+  // Pipeline depths
+  // After the last word that is not a flat continuation enters x_reg, the
+  // history is flat three edges later and the FIR delay three edges after
+  // that, so the input gate stays open for six edges. The w delay needs three.
+  localparam integer ACT_DEPTH = 6;
+  localparam integer DELAY_DEPTH = 3;
+  localparam integer FLAG_DEPTH = 6;
+  localparam integer HOLD_W = 2;
+  localparam [HOLD_W-1:0] HOLD_CYCLES = 2'd3;
+
+  localparam signed [TERM_W-1:0] TERM_HALF = 48'sd32768;
+  localparam signed [SUM_W-1:0] OUT_HALF = {{(SUM_W - 14) {1'b0}}, 1'b1, 13'd0};
+  localparam signed [SETTLE_W-1:0] SETTLE_HALF = {{(SETTLE_W - 14) {1'b0}}, 1'b1, 13'd0};
+  localparam [SAMPLE_W-1:0] DAC_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam [SAMPLE_W-1:0] DAC_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+
+  // Reset, load and mode
+  wire core_reset = rst_n && !core_rst_n;
+  wire reset_any = !rst_n || !core_rst_n;
+  wire load_now = rst_n && enable && load;
+  wire refill = core_reset || load_now;
+  wire [WORD_W-1:0] refill_word = core_reset ? {POSITIONS{offset}} : x_next;
+  wire [SECTIONS-1:0] active = enable ? section_on : {SECTIONS{1'b0}};
+
+  reg enable_seen_reg;
+  reg [SECTIONS-1:0] active_seen_reg;
+  wire [SECTIONS-1:0] active_change = active ^ active_seen_reg;
+  wire mode_change = (enable != enable_seen_reg) || (|active_change);
+
+  // Word tests
+  reg [WORD_W-1:0] x_reg;
+  reg x_sat_reg;
+  wire [SAMPLE_W-1:0] x_last = x_reg[WORD_W-1-:SAMPLE_W];
+  wire next_flat = (x_next == {POSITIONS{x_next[SAMPLE_W-1:0]}});
+  wire next_steady = (x_next == {POSITIONS{x_last}});
+  wire refill_flat = (refill_word == {POSITIONS{refill_word[SAMPLE_W-1:0]}});
+  wire input_step = !next_steady || (x_sat_next != x_sat_reg);
+
+  // Gate enables
+  reg [ACT_DEPTH-1:0] act_reg;
+  reg [DELAY_DEPTH-1:0] act_delay_reg;
+  wire input_en;
+  wire delay_en;
+  wire [SECTIONS-1:0] section_in_en;
+  wire [SECTIONS-1:0] section_state_en;
+  wire output_en;
+
+  // Input stage, FIR and differences, behind the input gate
+
+  reg [HISTORY*SAMPLE_W-1:0] history_reg;
+  reg [POSITIONS*DIFF_W-1:0] diff_reg;
+  reg [POSITIONS*PAIRS*PAIR_W-1:0] pair_reg;
+  reg [POSITIONS*FIR_W-1:0] fir_reg;
+  reg [POSITIONS*FIR_W-1:0] fir_delay_reg;
+  reg [2:0] x_sat_delay_reg;
+  reg [FLAG_DEPTH-1:0] flat_reg;
+  reg [FLAG_DEPTH-1:0] steady_reg;
+
+  wire [WINDOW*SAMPLE_W-1:0] window = {x_reg, history_reg};
+
+  // Differences d_p = x_p - x_(p-1)
+  reg [POSITIONS*DIFF_W-1:0] diff_now;
+  reg signed [DIFF_W-1:0] sample_now;
+  reg signed [DIFF_W-1:0] sample_before;
+  integer diff_position;
+
+  always @(*) begin
+    for (diff_position = 0; diff_position < POSITIONS; diff_position = diff_position + 1) begin
+      sample_now = $signed(
+          {
+            window[(diff_position+HISTORY)*SAMPLE_W+SAMPLE_W-1],
+            window[(diff_position+HISTORY)*SAMPLE_W+:SAMPLE_W]
+          }
+      );
+      sample_before = $signed(
+          {
+            window[(diff_position+HISTORY-1)*SAMPLE_W+SAMPLE_W-1],
+            window[(diff_position+HISTORY-1)*SAMPLE_W+:SAMPLE_W]
+          }
+      );
+      diff_now[diff_position*DIFF_W+:DIFF_W] = $unsigned(sample_now - sample_before);
+    end
+  end
+
+  // Tap pairs H_j x_(p-j) + H_(j+1) x_(p-j-1)
+  reg [POSITIONS*PAIRS*PAIR_W-1:0] pair_now;
+  reg signed [PAIR_W-1:0] pair_sum;
+  reg signed [PAIR_W-1:0] tap_wide;
+  reg signed [PAIR_W-1:0] sample_wide;
+  integer pair_position;
+  integer pair;
+  integer tap;
+
+  always @(*) begin
+    for (pair_position = 0; pair_position < POSITIONS; pair_position = pair_position + 1) begin
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+        pair_sum = {PAIR_W{1'b0}};
+        for (tap = 2 * pair; tap < 2 * pair + 2; tap = tap + 1) begin
+          if (tap < TAPS) begin
+            tap_wide = $signed(
+                {
+                  {(PAIR_W - SAMPLE_W) {taps[tap*SAMPLE_W+SAMPLE_W-1]}},
+                  taps[tap*SAMPLE_W+:SAMPLE_W]
+                }
+            );
+            sample_wide = $signed(
+                {
+                  {(PAIR_W - SAMPLE_W) {window[(pair_position-tap+HISTORY)*SAMPLE_W+SAMPLE_W-1]}},
+                  window[(pair_position-tap+HISTORY)*SAMPLE_W+:SAMPLE_W]
+                }
+            );
+            pair_sum = pair_sum + tap_wide * sample_wide;
+          end
+        end
+        pair_now[(pair_position*PAIRS+pair)*PAIR_W+:PAIR_W] = $unsigned(pair_sum);
+      end
+    end
+  end
+
+  // FIR sum per position
+  reg [POSITIONS*FIR_W-1:0] fir_now;
+  reg signed [FIR_W-1:0] fir_sum;
+  integer fir_position;
+  integer fir_pair;
+
+  always @(*) begin
+    for (fir_position = 0; fir_position < POSITIONS; fir_position = fir_position + 1) begin
+      fir_sum = {FIR_W{1'b0}};
+      for (fir_pair = 0; fir_pair < PAIRS; fir_pair = fir_pair + 1) begin
+        fir_sum = fir_sum + $signed({
+          {(FIR_W - PAIR_W) {pair_reg[(fir_position*PAIRS+fir_pair)*PAIR_W+PAIR_W-1]}},
+          pair_reg[(fir_position*PAIRS+fir_pair)*PAIR_W+:PAIR_W]
+        });
+      end
+      fir_now[fir_position*FIR_W+:FIR_W] = $unsigned(fir_sum);
+    end
+  end
+
+  // Next input group
+  localparam integer INPUT_GROUP_W = WORD_W + 1 + HISTORY * SAMPLE_W + POSITIONS * DIFF_W +
+      POSITIONS * PAIRS * PAIR_W + 2 * POSITIONS * FIR_W + 3 + 2 * FLAG_DEPTH + ACT_DEPTH;
+
+  wire [INPUT_GROUP_W-1:0] input_group = {
+    x_reg,
+    x_sat_reg,
+    history_reg,
+    diff_reg,
+    pair_reg,
+    fir_reg,
+    fir_delay_reg,
+    x_sat_delay_reg,
+    flat_reg,
+    steady_reg,
+    act_reg
+  };
+
+  reg [INPUT_GROUP_W-1:0] input_group_next;
+
+  always @(*) begin
+    input_group_next = input_group;
+    if (!rst_n) begin
+      input_group_next = {INPUT_GROUP_W{1'b0}};
+      input_group_next[ACT_DEPTH+:2*FLAG_DEPTH] = {2 * FLAG_DEPTH{1'b1}};
+    end else if (refill) begin
+      input_group_next = {
+        refill_word,
+        core_reset ? 1'b0 : x_sat_next,
+        {HISTORY{refill_word[SAMPLE_W-1:0]}},
+        {POSITIONS * DIFF_W{1'b0}},
+        pair_now,
+        fir_now,
+        fir_reg,
+        x_sat_delay_reg[1:0],
+        x_sat_reg,
+        {FLAG_DEPTH{refill_flat}},
+        {FLAG_DEPTH{refill_flat}},
+        act_reg[ACT_DEPTH-2:0],
+        1'b1
+      };
+    end else if (enable) begin
+      input_group_next = {
+        x_next,
+        x_sat_next,
+        window[WINDOW*SAMPLE_W-1-:HISTORY*SAMPLE_W],
+        diff_now,
+        pair_now,
+        fir_now,
+        fir_reg,
+        x_sat_delay_reg[1:0],
+        x_sat_reg,
+        flat_reg[FLAG_DEPTH-2:0],
+        next_flat,
+        steady_reg[FLAG_DEPTH-2:0],
+        next_steady,
+        act_reg[ACT_DEPTH-2:0],
+        input_step
+      };
+    end
+  end
+
+  wire input_clk;
+
+  assign input_en = (enable && (input_step || (|act_reg))) || refill || !rst_n;
+
+  rqc_clock_gate u_input_gate (
+      .clk    (lane_clk),
+      .en     (input_en),
+      .test_en(test_mode),
+      .gclk   (input_clk)
+  );
+
+  always @(posedge input_clk) begin
+    {x_reg,
+     x_sat_reg,
+     history_reg,
+     diff_reg,
+     pair_reg,
+     fir_reg,
+     fir_delay_reg,
+     x_sat_delay_reg,
+     flat_reg,
+     steady_reg,
+     act_reg} <= input_group_next;
+  end
+
+  // Matched delay of w for the disabled filter, behind the delay gate
+
+  reg [POSITIONS*SCALED_W-1:0] w_reg;
+  reg [POSITIONS*SCALED_W-1:0] w_delay_reg[0:DELAY_DEPTH-1];
+  reg [SAMPLE_W-1:0] offset_seen_reg;
+
+  wire w_change = (w_next != w_reg) || (offset != offset_seen_reg);
+  wire delay_clk;
+
+  localparam integer DELAY_GROUP_W = (DELAY_DEPTH + 1) * POSITIONS * SCALED_W + SAMPLE_W +
+      DELAY_DEPTH;
+
+  reg [DELAY_GROUP_W-1:0] delay_group_next;
+
+  always @(*) begin
+    if (!rst_n) begin
+      delay_group_next = {DELAY_GROUP_W{1'b0}};
+    end else if (core_reset) begin
+      delay_group_next = {
+        {(DELAY_DEPTH + 1) * POSITIONS * SCALED_W{1'b0}},
+        offset,
+        act_delay_reg[DELAY_DEPTH-2:0],
+        1'b1
+      };
+    end else begin
+      delay_group_next = {
+        w_next,
+        w_reg,
+        w_delay_reg[0],
+        w_delay_reg[1],
+        offset,
+        act_delay_reg[DELAY_DEPTH-2:0],
+        w_change
+      };
+    end
+  end
+
+  assign delay_en = w_change || (|act_delay_reg) || reset_any;
+
+  rqc_clock_gate u_delay_gate (
+      .clk    (lane_clk),
+      .en     (delay_en),
+      .test_en(test_mode),
+      .gclk   (delay_clk)
+  );
+
+  always @(posedge delay_clk) begin
+    {w_reg, w_delay_reg[0], w_delay_reg[1], w_delay_reg[2], offset_seen_reg, act_delay_reg} <=
+        delay_group_next;
+  end
+
+  // Sections
+
+  reg ran_input_reg;
+  wire [SECTIONS*POSITIONS*TERM_OUT_W-1:0] section_terms;
+  wire [SECTIONS-1:0] section_quiet;
+
+  genvar section;
+  generate
+    for (section = 0; section < SECTIONS; section = section + 1) begin : g_section
+
+      wire [A_COUNT*A_W-1:0] a_set = coef_a[section*A_COUNT*A_W+:A_COUNT*A_W];
+      wire [B_COUNT*B_W-1:0] b_set = coef_b[section*B_COUNT*B_W+:B_COUNT*B_W];
+
+      // Injection and B d sums of the differences (section input gate)
+      reg [INJECT_W-1:0] inject_reg;
+      reg [INJECT_W-1:0] carry_reg;
+      reg [POSITIONS*BD_W-1:0] bd_reg;
+
+      reg signed [INJECT_W-1:0] inject_sum;
+      reg signed [INJECT_W-1:0] carry_sum;
+      reg signed [BD_W-1:0] bd_sum;
+      reg [POSITIONS*BD_W-1:0] bd_now;
+      reg signed [INJECT_W-1:0] a_wide;
+      reg signed [INJECT_W-1:0] diff_inject;
+      reg signed [BD_W-1:0] b_wide;
+      reg signed [BD_W-1:0] diff_bd;
+      integer i;
+      integer p;
+      integer term_position;
+
+      always @(*) begin
+        inject_sum = $signed(carry_reg);
+        carry_sum  = {INJECT_W{1'b0}};
+        for (i = 0; i < POSITIONS; i = i + 1) begin
+          diff_inject = $signed({{(INJECT_W - DIFF_W) {diff_reg[i*DIFF_W+DIFF_W-1]}},
+                                 diff_reg[i*DIFF_W+:DIFF_W]});
+          a_wide = $signed({{(INJECT_W - A_W) {1'b0}}, a_set[(3-i)*A_W+:A_W]});
+          inject_sum = inject_sum + a_wide * diff_inject;
+          a_wide = $signed({{(INJECT_W - A_W) {1'b0}}, a_set[(7-i)*A_W+:A_W]});
+          carry_sum = carry_sum + a_wide * diff_inject;
+        end
+        for (p = 0; p < POSITIONS; p = p + 1) begin
+          bd_sum = {BD_W{1'b0}};
+          for (i = 0; i <= p; i = i + 1) begin
+            diff_bd = $signed({{(BD_W - DIFF_W) {diff_reg[i*DIFF_W+DIFF_W-1]}},
+                               diff_reg[i*DIFF_W+:DIFF_W]});
+            b_wide = $signed({{(BD_W - B_W) {b_set[(p-i)*B_W+B_W-1]}}, b_set[(p-i)*B_W+:B_W]});
+            bd_sum = bd_sum + b_wide * diff_bd;
+          end
+          bd_now[p*BD_W+:BD_W] = $unsigned(bd_sum);
+        end
+      end
+
+      localparam integer IN_GROUP_W = 2 * INJECT_W + POSITIONS * BD_W;
+
+      wire [IN_GROUP_W-1:0] in_group_next =
+          (reset_any || load_now || !active[section]) ? {IN_GROUP_W{1'b0}} :
+          {inject_sum, carry_sum, bd_now};
+      wire in_clk;
+
+      assign section_in_en[section] = (input_en && active[section]) || reset_any || load_now ||
+          active_change[section];
+
+      rqc_clock_gate u_in_gate (
+          .clk    (lane_clk),
+          .en     (section_in_en[section]),
+          .test_en(test_mode),
+          .gclk   (in_clk)
+      );
+
+      always @(posedge in_clk) begin
+        {inject_reg, carry_reg, bd_reg} <= in_group_next;
+      end
+
+      // State loop (section state gate)
+      // The first loop cycle registers A_8 times each half of the state, and
+      // the second adds them with the rounding constant and the injection.
+      reg [STATE_W-1:0] state_reg;
+      reg [HIGH_W-1:0] high_reg;
+      reg [LOW_W-1:0] low_reg;
+      reg negative_reg;
+      reg nonzero_reg;
+      reg [POSITIONS*TERM_OUT_W-1:0] term_reg;
+
+      wire [A_W-1:0] a_eight = a_set[7*A_W+:A_W];
+      wire signed [DECAY_W-1:0] decay = $signed(
+          {high_reg, 16'd0}
+      ) + $signed(
+          {17'd0, low_reg}
+      ) + $signed(
+          {33'd0, {32{negative_reg}}}
+      ) + $signed(
+          {inject_reg, 16'd0}
+      );
+      wire [STATE_W-1:0] state_sum = decay[DECAY_W-1-:STATE_W];
+      wire state_small = (state_sum[STATE_W-1:14] == {(STATE_W - 14) {1'b0}}) ||
+          ((state_sum[STATE_W-1:14] == {(STATE_W - 14) {1'b1}}) && (|state_sum[13:0]));
+      wire snap = steady_reg[2] && steady_reg[3] && state_small;
+
+      wire signed [HIGH_W-1:0] a_high = $signed({{(HIGH_W - A_W) {1'b0}}, a_eight});
+      wire signed [HIGH_W-1:0] state_high = $signed(
+          {{(HIGH_W - STATE_W + 16) {state_reg[STATE_W-1]}}, state_reg[STATE_W-1:16]}
+      );
+      wire signed [HIGH_W-1:0] high_now = a_high * state_high;
+      wire [LOW_W-1:0] low_now = {{(LOW_W - A_W) {1'b0}}, a_eight} *
+          {{(LOW_W - 16) {1'b0}}, state_reg[15:0]};
+
+      // Term C_p = (B_(p+1) (L >>> 10) + 2^6 bd_p + 2^15) >>> 16
+      reg [POSITIONS*TERM_OUT_W-1:0] term_now;
+      reg signed [TERM_W-1:0] term_sum;
+      reg signed [TERM_W-1:0] b_term;
+      wire signed [TERM_W-1:0] state_term = $signed(
+          {{(TERM_W - STATE_W + 10) {state_reg[STATE_W-1]}}, state_reg[STATE_W-1:10]}
+      );
+
+      always @(*) begin
+        for (term_position = 0; term_position < POSITIONS; term_position = term_position + 1) begin
+          b_term = $signed({{(TERM_W - B_W) {b_set[term_position*B_W+B_W-1]}},
+                            b_set[term_position*B_W+:B_W]});
+          term_sum = b_term * state_term + $signed({bd_reg[term_position*BD_W+:BD_W], 6'd0}) +
+              TERM_HALF;
+          term_now[term_position*TERM_OUT_W+:TERM_OUT_W] = term_sum[TERM_W-1-:TERM_OUT_W];
+        end
+      end
+
+      localparam integer STATE_GROUP_W = STATE_W + HIGH_W + LOW_W + 2 + POSITIONS * TERM_OUT_W;
+
+      wire [STATE_GROUP_W-1:0] state_group_next =
+          (reset_any || load_now || !active[section]) ? {STATE_GROUP_W{1'b0}} :
+          {snap ? {STATE_W{1'b0}} : state_sum, high_now, low_now, state_reg[STATE_W-1],
+           |state_reg, term_now};
+      wire state_clk;
+
+      assign section_state_en[section] = (active[section] && (input_en || ran_input_reg)) ||
+          (|state_reg) || nonzero_reg || reset_any || load_now || active_change[section];
+
+      rqc_clock_gate u_state_gate (
+          .clk    (lane_clk),
+          .en     (section_state_en[section]),
+          .test_en(test_mode),
+          .gclk   (state_clk)
+      );
+
+      always @(posedge state_clk) begin
+        {state_reg, high_reg, low_reg, negative_reg, nonzero_reg, term_reg} <= state_group_next;
+      end
+
+      assign section_terms[section*POSITIONS*TERM_OUT_W+:POSITIONS*TERM_OUT_W] =
+          active[section] ? term_reg : {POSITIONS * TERM_OUT_W{1'b0}};
+      assign section_quiet[section] = !active[section] || (!(|state_reg) && !nonzero_reg);
+    end
+  endgenerate
+
+  // Output stage, behind the output gate
+
+  // Filter output y
+  reg [WORD_W-1:0] y_word;
+  reg y_clamped;
+  reg signed [SUM_W-1:0] y_sum;
+  reg [SUM_W-15:0] y_level;
+  integer out_position;
+  integer term_section;
+  integer term_index;
+
+  always @(*) begin
+    y_clamped = 1'b0;
+    for (out_position = 0; out_position < POSITIONS; out_position = out_position + 1) begin
+      y_sum = $signed({
+        {(SUM_W - FIR_W) {fir_delay_reg[out_position*FIR_W+FIR_W-1]}},
+        fir_delay_reg[out_position*FIR_W+:FIR_W]
+      }) + OUT_HALF;
+      for (term_section = 0; term_section < SECTIONS; term_section = term_section + 1) begin
+        term_index = (term_section * POSITIONS + out_position) * TERM_OUT_W;
+        y_sum = y_sum + $signed({
+          {(SUM_W - TERM_OUT_W) {section_terms[term_index+TERM_OUT_W-1]}},
+          section_terms[term_index+:TERM_OUT_W]
+        });
+      end
+      y_level = y_sum[SUM_W-1:14];
+      if (y_level[SUM_W-15:SAMPLE_W-1] == {(SUM_W - 14 - SAMPLE_W + 1) {y_level[SUM_W-15]}}) begin
+        y_word[out_position*SAMPLE_W+:SAMPLE_W] = y_level[SAMPLE_W-1:0];
+      end else begin
+        y_word[out_position*SAMPLE_W+:SAMPLE_W] = y_level[SUM_W-15] ? DAC_MIN : DAC_MAX;
+        y_clamped = 1'b1;
+      end
+    end
+  end
+
+  // Settled value of a load, sat16((D x + 2^13) >>> 14)
+  // The operand is held at zero outside a load, so the multiplier only
+  // switches when it is used.
+  reg signed [TAP_SUM_W-1:0] tap_sum;
+  integer sum_tap;
+
+  always @(*) begin
+    tap_sum = {TAP_SUM_W{1'b0}};
+    for (sum_tap = 0; sum_tap < TAPS; sum_tap = sum_tap + 1) begin
+      tap_sum = tap_sum + $signed({
+        {(TAP_SUM_W - SAMPLE_W) {taps[sum_tap*SAMPLE_W+SAMPLE_W-1]}}, taps[sum_tap*SAMPLE_W+:SAMPLE_W]
+      });
+    end
+  end
+
+  wire [SAMPLE_W-1:0] settle_x = core_reset ? offset : x_next[SAMPLE_W-1:0];
+  wire [SAMPLE_W-1:0] settle_operand = (enable && refill) ? settle_x : {SAMPLE_W{1'b0}};
+  wire signed [SETTLE_W-1:0] settle_tap_sum = $signed(
+      {{(SETTLE_W - TAP_SUM_W) {tap_sum[TAP_SUM_W-1]}}, tap_sum}
+  );
+  wire signed [SETTLE_W-1:0] settle_sample = $signed(
+      {{(SETTLE_W - SAMPLE_W) {settle_operand[SAMPLE_W-1]}}, settle_operand}
+  );
+  wire signed [SETTLE_W-1:0] settle_product = settle_tap_sum * settle_sample + SETTLE_HALF;
+  wire [SETTLE_W-15:0] settle_level = settle_product[SETTLE_W-1:14];
+  wire settle_fits =
+      (settle_level[SETTLE_W-15:SAMPLE_W-1] == {(SETTLE_W - 14 - SAMPLE_W + 1) {settle_level[SETTLE_W-15]}});
+  wire [SAMPLE_W-1:0] settle_value = settle_fits ? settle_level[SAMPLE_W-1:0] :
+      (settle_level[SETTLE_W-15] ? DAC_MIN : DAC_MAX);
+
+  // Disabled output, sat16(O + w) with the live offset
+  reg [WORD_W-1:0] bypass_word;
+  reg bypass_clamped;
+  reg [SCALED_W:0] bypass_level;
+  reg [SCALED_W-1:0] bypass_w;
+  integer bypass_position;
+
+  always @(*) begin
+    bypass_clamped = 1'b0;
+    for (
+        bypass_position = 0; bypass_position < POSITIONS; bypass_position = bypass_position + 1
+    ) begin
+      bypass_w = w_delay_reg[DELAY_DEPTH-1][bypass_position*SCALED_W+:SCALED_W];
+      bypass_level = {{2{offset[SAMPLE_W-1]}}, offset} + {bypass_w[SCALED_W-1], bypass_w};
+      if (bypass_level[SCALED_W:SAMPLE_W-1] == {(SCALED_W - SAMPLE_W + 2) {bypass_level[SCALED_W]}}) begin
+        bypass_word[bypass_position*SAMPLE_W+:SAMPLE_W] = bypass_level[SAMPLE_W-1:0];
+      end else begin
+        bypass_word[bypass_position*SAMPLE_W+:SAMPLE_W] = bypass_level[SCALED_W] ? DAC_MIN : DAC_MAX;
+        bypass_clamped = 1'b1;
+      end
+    end
+  end
+
+  // Next output group
+  reg [HOLD_W-1:0] hold_reg;
+  reg ran_any_reg;
+
+  localparam integer OUTPUT_GROUP_W = WORD_W + 1 + HOLD_W + 2 + 1 + SECTIONS;
+
+  reg [WORD_W-1:0] dac_next;
+  reg sat_next;
+  reg [HOLD_W-1:0] hold_next;
+
+  always @(*) begin
+    dac_next  = dac_data;
+    sat_next  = sat_pulse;
+    hold_next = (hold_reg != {HOLD_W{1'b0}}) ? hold_reg - 1'b1 : {HOLD_W{1'b0}};
+    if (!rst_n) begin
+      dac_next  = {WORD_W{1'b0}};
+      sat_next  = 1'b0;
+      hold_next = {HOLD_W{1'b0}};
+    end else if (!enable) begin
+      if (core_reset) begin
+        dac_next = {POSITIONS{offset}};
+        sat_next = 1'b0;
+      end else begin
+        dac_next = bypass_word;
+        sat_next = bypass_clamped;
+      end
+    end else if (refill) begin
+      dac_next  = {POSITIONS{settle_value}};
+      sat_next  = !core_reset && (!settle_fits || x_sat_next);
+      hold_next = HOLD_CYCLES;
+    end else if (hold_reg == {HOLD_W{1'b0}}) begin
+      dac_next = y_word;
+      sat_next = y_clamped || x_sat_delay_reg[2];
+    end
+    if (core_reset) begin
+      hold_next = HOLD_CYCLES;
+    end
+  end
+
+  wire any_en = input_en || delay_en || (|section_state_en);
+  wire [OUTPUT_GROUP_W-1:0] output_group_next = {
+    dac_next,
+    sat_next,
+    hold_next,
+    input_en,
+    any_en,
+    rst_n && enable,
+    rst_n ? active : {SECTIONS{1'b0}}
+  };
+  wire output_clk;
+
+  assign output_en = any_en || ran_any_reg || (hold_reg != {HOLD_W{1'b0}}) || mode_change ||
+      reset_any;
+
+  rqc_clock_gate u_output_gate (
+      .clk    (lane_clk),
+      .en     (output_en),
+      .test_en(test_mode),
+      .gclk   (output_clk)
+  );
+
+  always @(posedge output_clk) begin
+    {dac_data, sat_pulse, hold_reg, ran_input_reg, ran_any_reg, enable_seen_reg, active_seen_reg} <=
+        output_group_next;
+  end
+
+  // Settled flag
+
+  // The flag refers to the word on the bus: in cycle C the flags of x of DAC
+  // cycles C - 2 to C sit in stages 5 to 3, and L[C] and L[C - 1] in the
+  // state and nonzero registers of each section.
+  reg settled_reg;
+  wire settled_next =
+      !rst_n || core_reset || !enable ? 1'b1 :
+      load_now ? refill_flat :
+      steady_reg[3] && steady_reg[4] && flat_reg[5] && (&section_quiet);
+
+  always @(posedge lane_clk) begin
+    settled_reg <= settled_next;
+  end
+
+  assign settled = settled_reg;
+
+endmodule
