@@ -1068,9 +1068,10 @@ The host writes per channel an enable, the taps ``H_j`` (signed 16-bit,
 2 LSB of the same filter computed in double precision from ``h``, ``r`` and
 ``g``, wherever neither saturates.
 
-**Derived coefficients.** At a commit that takes a channel's filter settings
-(see Shots and commits) the calibration bank derives from each section's
-``Pe = min(P, PMAX)`` and ``G``, with unsigned ``A`` and signed ``B``::
+**Derived coefficients.** When the host writes a section (see Shots and
+commits for the cycles) the calibration bank derives from its
+``Pe = min(P, PMAX)`` and ``G``, with unsigned ``A`` and signed ``B``, and a
+commit that takes the section makes them active with its other settings::
 
     A_1 = Pe << 8
     A_m = (A_(m-1) Pe + 2^23) >> 24          m = 2 .. 8
@@ -1547,19 +1548,30 @@ with one version, and records carry it.
 
 Flux filter settings take part in a commit like every other register, with
 two additions. A shadow write to a channel's FILTER, TAPS or SECTION register
-sets that channel's bit in FILTER_DIRTY, and the copy that takes the write
-clears the bit in ``S``. A write that lands after ``S`` sets it again for the
-next commit. A copy starts only once every channel whose bit is set is also
-settled (FILTER_SETTLING clear), so no tail ever runs on two coefficient
-sets. Channels that are not dirty never delay a commit, whatever their tails,
-and the wait is bounded by the settle time of the dirty channels under their
-active settings. In ``S + 2`` every dirty channel whose filter is enabled in
-the new version is loaded (see Predistortion filter).
+sets that channel's bit in FILTER_DIRTY, whatever its byte strobes, and the
+copy that takes the write clears the bit in ``S``. A write to the reserved
+word of a channel sets nothing. A write that lands after ``S`` sets it again
+for the next commit. A copy starts only in a cycle in which no channel is
+both dirty and not settled (FILTER_SETTLING of that cycle), so no tail ever
+runs on two coefficient sets. A filter write that reaches the bank in ``S``
+itself counts as dirty for that check. Channels that are not dirty never
+delay a commit, whatever their tails, and the wait is bounded by the settle
+time of the dirty channels under their active settings. For example, if
+channel 3 is dirty and settles from cycle ``F`` on, and nothing else holds
+the commit, ``S`` is ``F``. In ``S + 2`` every dirty channel whose filter is
+enabled in the new version is loaded (see Predistortion filter).
 
-A shadow write to SECTION[c][k] is followed by 11 cycles in which the bank
-derives that section's coefficients with its one multiplier. A calibration
-or opcode-table write behind it, and a commit copy, wait until the
-derivation is done; reads are served.
+A shadow write to SECTION[c][k] that reaches the calibration bank in cycle
+``W`` makes the bank derive that section's coefficients with its one
+multiplier in ``W + 1`` to ``W + 11``, from the pole and gain as that write
+leaves them, whatever its byte strobes. A calibration or opcode-table write
+that reaches the bank in those cycles waits and is performed in ``W + 12``,
+so a second SECTION write right behind the first derives in ``W + 13`` to
+``W + 23``. Writes to the active window and all reads are served as usual.
+No copy starts in ``W`` to ``W + 11``, so ``S`` is ``W + 12`` at the
+earliest and a copy always takes the finished coefficients of every SECTION
+write in its version. A SECTION write and a start that fall in the same
+cycle are resolved in favour of the write, and the copy waits.
 
 Calibration registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1583,17 +1595,17 @@ layout).
      - DISC[q]
      - Readout tone of qubit ``q``: [15:0] cos, [31:16] sin (signed), [63:32]
        threshold (signed)
-   * - 0x200 + 0x40c
+   * - 0x200 + 0x40 c
      - FILTER[c]
      - Channel ``c``: [0] filter enable
-   * - 0x208 + 0x40c
+   * - 0x208 + 0x40 c
      - TAPS_LO[c]
      - Taps ``H_0`` [15:0], ``H_1`` [31:16], ``H_2`` [47:32], ``H_3``
        [63:48] (signed)
-   * - 0x210 + 0x40c
+   * - 0x210 + 0x40 c
      - TAPS_HI[c]
      - Taps ``H_4`` to ``H_7``, in the same places
-   * - 0x218 + 0x40c + 8k
+   * - 0x218 + 0x40 c + 8k
      - SECTION[c][k]
      - Section ``k`` (0 to 3): [23:0] pole ``P``, [47:32] gain ``G``
        (signed)
@@ -1607,7 +1619,7 @@ layout).
        served (read only, shadow window only)
 
 All calibration registers and FILTER_DIRTY reset to zero on ``rst_n`` and
-keep their values through a core reset. Offset 0x238 + 0x40c is reserved.
+keep their values through a core reset. Offset 0x238 + 0x40 c is reserved.
 The active window reads the registered pole and gain, not the derived
 coefficients.
 
