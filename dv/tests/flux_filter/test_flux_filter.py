@@ -458,6 +458,7 @@ async def output_saturation(dut):
         taps = random_taps(rng, wide=True) if index % 2 else [0x7FFF] + [0] * 7
         sections = [(pole_for(rng.uniform(2, 200)), rng.choice([0x7FFF, 0x8000])) for _ in range(SECTIONS)]
         bench.offset = rng.choice([-20000, 0, 20000])
+        await bench.run(LEAD + 1)
         bench.set_config(Config(taps, sections))
         await bench.run(1)
         bench.queue_levels(700, 32768)
@@ -517,11 +518,11 @@ async def load_mid_stream_and_at_rest(dut):
         if index % 3 == 2:
             assert await bench.run_until_settled(3000), "the model did not settle"
             await bench.run(3)
-        # flat words around the load cycle
-        bench.queue_flat(LEAD + 2, bench.level)
-        await bench.run(LEAD)
+        # The offset moves before the words in flight, so every reading of the load agrees
         if index % 2:
             bench.offset = rng.randint(-4000, 4000)
+        bench.queue_flat(LEAD + 2, bench.level)
+        await bench.run(LEAD + 1)
         sections = short_sections(rng) if index % 3 == 1 else bench.config.sections
         bench.set_config(Config(random_taps(rng), sections))
         await bench.run(12)
@@ -533,6 +534,7 @@ async def reset_in_tail(bench, block):
     config = Config(random_taps(rng), [(pole_for(rng.uniform(300, 3000)), rng.randint(-8000, 8000) & 0xFFFF)
                                         for _ in range(SECTIONS)])
     bench.offset = rng.randint(-5000, 5000)
+    await bench.run(LEAD + 1)
     bench.set_config(config)
     await bench.run(1)
     for _ in range(4):
