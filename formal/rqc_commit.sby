@@ -10,6 +10,7 @@ bank: mode prove
 bank: depth 4
 cover: mode cover
 cover: depth 262
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
@@ -18,7 +19,7 @@ smtbmc bitwuzla
 # The bank's clock-gate wrappers are read as built around the pass-every-edge
 # cell, and the RAMs as flop arrays
 read_slang -D SYNTHESIS ICGx1_ASAP7_75t_R_open.v rqc_clock_gate.v rqc_ram_clock_gate.v --top rqc_clock_gate --top rqc_ram_clock_gate
-read_slang -U SYNTHESIS rqc_ram_sp.v rqc_calib_regs.v rqc_calib_table.v rqc_calib_bank.v rqc_commit_formal.sv --top rqc_commit_formal
+read_slang -U SYNTHESIS rqc_ram_sp.v rqc_calib_regs.v rqc_calib_derive.v rqc_calib_filter_channel.v rqc_calib_filter.v rqc_calib_table.v rqc_calib_bank.v rqc_commit_formal.sv --top rqc_commit_formal
 hierarchy -top rqc_commit_formal
 flatten
 prep -top rqc_commit_formal
@@ -30,6 +31,9 @@ rtl/rqc_ram_clock_gate.v
 formal/ICGx1_ASAP7_75t_R_open.v
 rtl/rqc_ram_sp.v
 rtl/rqc_calib_regs.v
+rtl/rqc_calib_derive.v
+rtl/rqc_calib_filter_channel.v
+rtl/rqc_calib_filter.v
 rtl/rqc_calib_table.v
 rtl/rqc_calib_bank.v
 formal/rqc_commit_formal.sv

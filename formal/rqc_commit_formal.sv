@@ -1,7 +1,11 @@
 `include "rqc_defs.vh"
 
-// Proof harness for commit atomicity in the calibration bank
-module rqc_commit_formal (
+// Proof harness for commit atomicity in the calibration bank. Two filter
+// channels are enough to show that one channel's tail never holds up a
+// commit that leaves it alone.
+module rqc_commit_formal #(
+    parameter int FILTER_CHANNELS = 2
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       rb_cal_req,
@@ -15,33 +19,45 @@ module rqc_commit_formal (
     input logic                       timeline_drained,
     input logic                       op_rd_en,
     input logic [                7:0] op_rd_addr,
-    input logic [                7:0] entry_pick
+    input logic [                7:0] entry_pick,
+    input logic [FILTER_CHANNELS-1:0] filter_settling
 );
 
   localparam int COPY_CYCLES = `RQC_OP_DEPTH + 1;
   localparam int INDEX_W = 9;
   localparam int ACTIVE_W = `RQC_NUM_TONES * 48 + `RQC_NUM_FLUX * 32 + `RQC_NUM_QUBITS * 64;
+  localparam int SECTIONS = `RQC_FILTER_SECTIONS;
+  localparam int FILTER_W = FILTER_CHANNELS * (1 + `RQC_FILTER_TAPS * 16 + SECTIONS
+      + SECTIONS * 8 * `RQC_FILTER_A_W + SECTIONS * 4 * `RQC_FILTER_B_W);
 
-  logic                          rb_cal_ack;
-  logic                          copy_busy;
-  logic                          commit_done_pulse;
-  logic [    `RQC_VERSION_W-1:0] version;
+  logic                                                  rb_cal_ack;
+  logic                                                  copy_busy;
+  logic                                                  commit_done_pulse;
+  logic [                            `RQC_VERSION_W-1:0] version;
 
   // Outputs outside the proof
   // verilator lint_off UNUSEDSIGNAL
-  logic [                  63:0] rb_cal_rdata;
-  logic [   `RQC_OP_ENTRY_W-1:0] op_rd_data;
+  logic [                                          63:0] rb_cal_rdata;
+  logic [                           `RQC_OP_ENTRY_W-1:0] op_rd_data;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic [ `RQC_NUM_TONES*32-1:0] tone_freq;
-  logic [ `RQC_NUM_TONES*16-1:0] tone_amp;
-  logic [  `RQC_NUM_FLUX*16-1:0] flux_scale;
-  logic [  `RQC_NUM_FLUX*16-1:0] flux_offset;
-  logic [`RQC_NUM_QUBITS*16-1:0] disc_cos;
-  logic [`RQC_NUM_QUBITS*16-1:0] disc_sin;
-  logic [`RQC_NUM_QUBITS*32-1:0] disc_thr;
+  logic [                         `RQC_NUM_TONES*32-1:0] tone_freq;
+  logic [                         `RQC_NUM_TONES*16-1:0] tone_amp;
+  logic [                          `RQC_NUM_FLUX*16-1:0] flux_scale;
+  logic [                          `RQC_NUM_FLUX*16-1:0] flux_offset;
+  logic [                        `RQC_NUM_QUBITS*16-1:0] disc_cos;
+  logic [                        `RQC_NUM_QUBITS*16-1:0] disc_sin;
+  logic [                        `RQC_NUM_QUBITS*32-1:0] disc_thr;
+  logic [                           FILTER_CHANNELS-1:0] filter_enable;
+  logic [       FILTER_CHANNELS*`RQC_FILTER_TAPS*16-1:0] filter_taps;
+  logic [                  FILTER_CHANNELS*SECTIONS-1:0] filter_on;
+  logic [FILTER_CHANNELS*SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a;
+  logic [FILTER_CHANNELS*SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b;
+  logic [                           FILTER_CHANNELS-1:0] filter_load;
 
-  rqc_calib_bank dut (
+  rqc_calib_bank #(
+      .FILTER_CHANNELS(FILTER_CHANNELS)
+  ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .test_mode        (1'b0),
@@ -68,7 +84,14 @@ module rqc_commit_formal (
       .flux_offset      (flux_offset),
       .disc_cos         (disc_cos),
       .disc_sin         (disc_sin),
-      .disc_thr         (disc_thr)
+      .disc_thr         (disc_thr),
+      .filter_settling  (filter_settling),
+      .filter_enable    (filter_enable),
+      .filter_taps      (filter_taps),
+      .filter_on        (filter_on),
+      .filter_coef_a    (filter_coef_a),
+      .filter_coef_b    (filter_coef_b),
+      .filter_load      (filter_load)
   );
 
   // Start in reset
@@ -133,14 +156,40 @@ module rqc_commit_formal (
     if (started_reg) assume (entry_pick == entry_reg);
   end
 
+  // Filter writes, decoded here from the bus: a write performed in this
+  // cycle to channel c's FILTER, TAPS or SECTION rows, and to a SECTION row
+  wire filter_write = dut.u_filter.wr_en;
+  wire [10:0] offset = rb_addr[10:0];
+  wire [10:0] filter_offset = offset - 11'h200;
+  wire in_filter = offset >= 11'h200 && offset < 11'h600 && filter_offset[5:3] != 3'd7;
+  wire section_write = filter_write && in_filter && filter_offset[5:3] >= 3'd3
+      && 32'(filter_offset[9:6]) < FILTER_CHANNELS;
+  logic [FILTER_CHANNELS-1:0] dirty_set;
+
+  always_comb begin
+    for (int c = 0; c < FILTER_CHANNELS; c++) begin
+      dirty_set[c] = filter_write && in_filter && filter_offset[9:6] == 4'(c);
+    end
+  end
+
+  wire [FILTER_CHANNELS-1:0] dirty_now = dut.u_filter.dirty_reg | dirty_set;
+  wire filter_hold = dut.u_filter.deriving || section_write || |(dirty_now & filter_settling);
+
   // Active values and the start rule
   wire [ACTIVE_W-1:0] active_values = {
     tone_freq, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr
   };
-  wire start_rule = commit_pending && timeline_drained && (!core_running || issue_at_shot);
+  wire [FILTER_W-1:0] filter_values = {
+    filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b
+  };
+  wire start_rule = commit_pending && timeline_drained && (!core_running || issue_at_shot)
+      && !filter_hold;
 
   // Previous cycle
   logic [ACTIVE_W-1:0] active_prev_reg;
+  logic [FILTER_W-1:0] filter_prev_reg;
+  logic [FILTER_CHANNELS-1:0] dirty_prev_reg;
+  logic [FILTER_CHANNELS-1:0] dirty_start_reg;
   logic [`RQC_VERSION_W-1:0] version_prev_reg;
   logic busy_prev_reg;
   logic done_prev_reg;
@@ -148,7 +197,12 @@ module rqc_commit_formal (
   logic [INDEX_W-1:0] busy_count_reg;
 
   always_ff @(posedge clk) begin
-    active_prev_reg     <= active_values;
+    active_prev_reg <= active_values;
+    filter_prev_reg <= filter_values;
+    dirty_prev_reg  <= dirty_now;
+    if (copy_busy && !busy_prev_reg) begin
+      dirty_start_reg <= dirty_prev_reg;
+    end
     version_prev_reg    <= version;
     busy_prev_reg       <= copy_busy;
     done_prev_reg       <= commit_done_pulse;
@@ -194,6 +248,21 @@ module rqc_commit_formal (
       a_table_order : assert (!active_write || active_addr == 8'(copy_index - INDEX_W'(2)));
       a_shadow_table_held : assert (!(shadow_write && copy_busy));
       a_shadow_registers_held : assert (!(dut.u_regs.wr_en && copy_busy));
+    end
+  end
+
+  // Filters: the copy takes a finished derivation, the dirty channels clear
+  // in the start cycle and each of them gets one load pulse, in S + 2
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      a_filter_at_copy : assert (filter_values == filter_prev_reg || copy_index == INDEX_W'(2));
+      a_derived_before_copy : assert (!(copy_busy && dut.u_filter.deriving));
+      a_dirty_cleared : assert (!copy_busy || dut.u_filter.dirty_reg == '0);
+      a_load_at_copy : assert (filter_load == (copy_index == INDEX_W'(2) ? dirty_start_reg : '0));
+      a_load_stage :
+      assert (dut.u_filter.load_reg == (copy_index == INDEX_W'(1) ? dirty_prev_reg : '0));
+      c_load : cover (|filter_load);
+      c_other_settling : cover (copy_busy && !busy_prev_reg && |filter_settling);
     end
   end
 

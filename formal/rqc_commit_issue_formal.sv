@@ -15,7 +15,8 @@ module rqc_commit_issue_formal (
     input logic [               5:0] credits_free,
     input logic [               5:0] record_reserve,
     input logic                      core_running,
-    input logic                      lanes_quiet
+    input logic                      lanes_quiet,
+    input logic                      filter_settling
 );
 
   // Quantum issue
@@ -72,25 +73,33 @@ module rqc_commit_issue_formal (
 
   // Calibration bank outputs outside the proof
   // verilator lint_off UNUSEDSIGNAL
-  logic                          commit_done_pulse;
-  logic                          rb_cal_ack;
-  logic [                  63:0] rb_cal_rdata;
-  logic [    `RQC_VERSION_W-1:0] version;
-  logic [ `RQC_NUM_TONES*32-1:0] tone_freq;
-  logic [ `RQC_NUM_TONES*16-1:0] tone_amp;
-  logic [  `RQC_NUM_FLUX*16-1:0] flux_scale;
-  logic [  `RQC_NUM_FLUX*16-1:0] flux_offset;
+  logic commit_done_pulse;
+  logic rb_cal_ack;
+  logic [63:0] rb_cal_rdata;
+  logic [`RQC_VERSION_W-1:0] version;
+  logic [`RQC_NUM_TONES*32-1:0] tone_freq;
+  logic [`RQC_NUM_TONES*16-1:0] tone_amp;
+  logic [`RQC_NUM_FLUX*16-1:0] flux_scale;
+  logic [`RQC_NUM_FLUX*16-1:0] flux_offset;
   logic [`RQC_NUM_QUBITS*16-1:0] disc_cos;
   logic [`RQC_NUM_QUBITS*16-1:0] disc_sin;
   logic [`RQC_NUM_QUBITS*32-1:0] disc_thr;
+  logic filter_enable;
+  logic [`RQC_FILTER_TAPS*16-1:0] filter_taps;
+  logic [`RQC_FILTER_SECTIONS-1:0] filter_on;
+  logic [`RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a;
+  logic [`RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b;
+  logic filter_load;
   // verilator lint_on UNUSEDSIGNAL
 
   // Drained as the top level forms it, with the lanes and results free
-  wire                           timeline_drained = lanes_quiet && (issue_idle || issue_at_shot);
+  wire timeline_drained = lanes_quiet && (issue_idle || issue_at_shot);
 
   // The register bus is left idle because it never touches the commit
-  // control
-  rqc_calib_bank u_bank (
+  // control, and one filter channel stands for all of them
+  rqc_calib_bank #(
+      .FILTER_CHANNELS(1)
+  ) u_bank (
       .clk              (clk),
       .rst_n            (rst_n),
       .test_mode        (1'b0),
@@ -117,7 +126,14 @@ module rqc_commit_issue_formal (
       .flux_offset      (flux_offset),
       .disc_cos         (disc_cos),
       .disc_sin         (disc_sin),
-      .disc_thr         (disc_thr)
+      .disc_thr         (disc_thr),
+      .filter_settling  (filter_settling),
+      .filter_enable    (filter_enable),
+      .filter_taps      (filter_taps),
+      .filter_on        (filter_on),
+      .filter_coef_a    (filter_coef_a),
+      .filter_coef_b    (filter_coef_b),
+      .filter_load      (filter_load)
   );
 
   // Start in reset
@@ -236,16 +252,16 @@ module rqc_commit_issue_formal (
   logic [4+16+3*51+12+10+10:0] hold_state_reg;
 
   always_ff @(posedge clk) begin
-    fifo_pass_reg   <= u_issue.u_fifo.ram_en;
-    count_pass_reg  <= u_issue.state_en;
-    hold_pass_reg   <= u_issue.hold_en;
+    fifo_pass_reg       <= u_issue.u_fifo.ram_en;
+    count_pass_reg      <= u_issue.state_en;
+    hold_pass_reg       <= u_issue.hold_en;
     operation_pass_reg  <= u_issue.u_expand.operation_en;
     output_pass_reg     <= u_issue.u_expand.output_en;
     operation_state_reg <= operation_state;
     output_state_reg    <= output_state;
-    fifo_state_reg  <= fifo_state;
-    count_state_reg <= count_state;
-    hold_state_reg  <= hold_state;
+    fifo_state_reg      <= fifo_state;
+    count_state_reg     <= count_state;
+    hold_state_reg      <= hold_state;
   end
 
   always_ff @(posedge clk) begin

@@ -1,8 +1,11 @@
 `include "rqc_defs.vh"
 
 // Proof harness for the calibration bank's clock gates: shadow and active
-// registers, table holding register, table RAMs and read data
-module rqc_gate_calib_formal (
+// registers, table holding register, table RAMs and read data. One filter
+// channel is enough here, since the filter gates have a proof of their own.
+module rqc_gate_calib_formal #(
+    parameter int FILTER_CHANNELS = 1
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       test_mode,
@@ -16,7 +19,8 @@ module rqc_gate_calib_formal (
     input logic                       issue_at_shot,
     input logic                       timeline_drained,
     input logic                       op_rd_en,
-    input logic [                7:0] op_rd_addr
+    input logic [                7:0] op_rd_addr,
+    input logic [FILTER_CHANNELS-1:0] filter_settling
 );
 
   localparam int TONES = `RQC_NUM_TONES;
@@ -26,22 +30,30 @@ module rqc_gate_calib_formal (
 
   // Unit under proof
   // verilator lint_off UNUSEDSIGNAL
-  logic                          rb_cal_ack;
-  logic [                  63:0] rb_cal_rdata;
-  logic                          copy_busy;
-  logic                          commit_done_pulse;
-  logic [    `RQC_VERSION_W-1:0] version;
-  logic [           ENTRY_W-1:0] op_rd_data;
-  logic [ `RQC_NUM_TONES*32-1:0] tone_freq;
-  logic [ `RQC_NUM_TONES*16-1:0] tone_amp;
-  logic [  `RQC_NUM_FLUX*16-1:0] flux_scale;
-  logic [  `RQC_NUM_FLUX*16-1:0] flux_offset;
-  logic [`RQC_NUM_QUBITS*16-1:0] disc_cos;
-  logic [`RQC_NUM_QUBITS*16-1:0] disc_sin;
-  logic [`RQC_NUM_QUBITS*32-1:0] disc_thr;
+  logic                                                              rb_cal_ack;
+  logic [                                                      63:0] rb_cal_rdata;
+  logic                                                              copy_busy;
+  logic                                                              commit_done_pulse;
+  logic [                                        `RQC_VERSION_W-1:0] version;
+  logic [                                               ENTRY_W-1:0] op_rd_data;
+  logic [                                     `RQC_NUM_TONES*32-1:0] tone_freq;
+  logic [                                     `RQC_NUM_TONES*16-1:0] tone_amp;
+  logic [                                      `RQC_NUM_FLUX*16-1:0] flux_scale;
+  logic [                                      `RQC_NUM_FLUX*16-1:0] flux_offset;
+  logic [                                    `RQC_NUM_QUBITS*16-1:0] disc_cos;
+  logic [                                    `RQC_NUM_QUBITS*16-1:0] disc_sin;
+  logic [                                    `RQC_NUM_QUBITS*32-1:0] disc_thr;
+  logic [                                       FILTER_CHANNELS-1:0] filter_enable;
+  logic [                   FILTER_CHANNELS*`RQC_FILTER_TAPS*16-1:0] filter_taps;
+  logic [                  FILTER_CHANNELS*`RQC_FILTER_SECTIONS-1:0] filter_on;
+  logic [FILTER_CHANNELS*`RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a;
+  logic [FILTER_CHANNELS*`RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b;
+  logic [                                       FILTER_CHANNELS-1:0] filter_load;
   // verilator lint_on UNUSEDSIGNAL
 
-  rqc_calib_bank dut (
+  rqc_calib_bank #(
+      .FILTER_CHANNELS(FILTER_CHANNELS)
+  ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .test_mode        (test_mode),
@@ -68,7 +80,14 @@ module rqc_gate_calib_formal (
       .flux_offset      (flux_offset),
       .disc_cos         (disc_cos),
       .disc_sin         (disc_sin),
-      .disc_thr         (disc_thr)
+      .disc_thr         (disc_thr),
+      .filter_settling  (filter_settling),
+      .filter_enable    (filter_enable),
+      .filter_taps      (filter_taps),
+      .filter_on        (filter_on),
+      .filter_coef_a    (filter_coef_a),
+      .filter_coef_b    (filter_coef_b),
+      .filter_load      (filter_load)
   );
 
   // Start in reset

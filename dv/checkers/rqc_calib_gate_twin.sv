@@ -130,3 +130,41 @@ bind rqc_calib_bank rqc_gate_group_chk #(
     .request  (go || table_rd_wait_reg),
     .words    ('{rdata_reg})
 );
+
+// Flux filter registers: each channel's shadow group, written by the host and
+// the derivation, and its active group
+bind rqc_calib_filter_channel rqc_gate_group_chk #(
+    .WIDTH(1 + `RQC_FILTER_TAPS * `RQC_FILTER_TAP_W + `RQC_FILTER_SECTIONS * `RQC_FILTER_SECTION_STORE_W)
+) u_shadow_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (shadow_en),
+    .gclk     (shadow_clk),
+    .request  (write || derive || !rst_n),
+    .words    ('{{enable_shadow_reg, taps_shadow_reg, sections_shadow_reg, derived_shadow_reg}})
+);
+
+bind rqc_calib_filter_channel rqc_gate_group_chk #(
+    .WIDTH(1 + `RQC_FILTER_TAPS * `RQC_FILTER_TAP_W + `RQC_FILTER_SECTIONS * `RQC_FILTER_SECTION_STORE_W)
+) u_active_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (active_en),
+    .gclk     (active_clk),
+    .request  (copy || !rst_n),
+    .words    ('{{enable_active_reg, taps_active_reg, sections_active_reg, derived_active_reg}})
+);
+
+bind rqc_calib_derive rqc_gate_group_chk #(
+    .WIDTH(`RQC_FILTER_POLE_W + `RQC_FILTER_GAIN_W + `RQC_FILTER_A_W)
+) u_operand_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (operand_en),
+    .gclk     (operand_clk),
+    .request  (start || busy_reg),
+    .words    ('{{pole_reg, gain_reg, coef_reg}})
+);

@@ -1,26 +1,35 @@
 // Concurrent twins of the commit proof's properties on the calibration bank
-module rqc_commit_formal_twin (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          rb_cal_req,
-    input logic          rb_cal_ack,
-    input logic          rb_we,
-    input logic [  19:0] rb_addr,
-    input logic [  63:0] rb_wdata,
-    input logic [   7:0] rb_wstrb,
-    input logic          commit_pending,
-    input logic          core_running,
-    input logic          issue_at_shot,
-    input logic          timeline_drained,
-    input logic          copy_busy,
-    input logic          commit_done_pulse,
-    input logic [  15:0] version,
-    input logic [3071:0] active_values,
-    input logic          active_write,
-    input logic [   7:0] active_addr,
-    input logic          shadow_write,
-    input logic          entry_check,
-    input logic          entry_match
+module rqc_commit_formal_twin #(
+    parameter int FILTER_CHANNELS = 16,
+    parameter int FILTER_W = 1
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       rb_cal_req,
+    input logic                       rb_cal_ack,
+    input logic                       rb_we,
+    input logic [               19:0] rb_addr,
+    input logic [               63:0] rb_wdata,
+    input logic [                7:0] rb_wstrb,
+    input logic                       commit_pending,
+    input logic                       core_running,
+    input logic                       issue_at_shot,
+    input logic                       timeline_drained,
+    input logic                       copy_busy,
+    input logic                       commit_done_pulse,
+    input logic [               15:0] version,
+    input logic [             3071:0] active_values,
+    input logic                       active_write,
+    input logic [                7:0] active_addr,
+    input logic                       shadow_write,
+    input logic                       entry_check,
+    input logic                       entry_match,
+    input logic                       filter_write,
+    input logic                       deriving,
+    input logic [FILTER_CHANNELS-1:0] dirty,
+    input logic [FILTER_CHANNELS-1:0] filter_settling,
+    input logic [       FILTER_W-1:0] filter_values,
+    input logic [FILTER_CHANNELS-1:0] filter_load
 );
 
   localparam int COPY_CYCLES = 257;
@@ -37,13 +46,34 @@ module rqc_commit_formal_twin (
     end
   end
 
+  // Filter writes decoded from the bus, as in the proof
+  wire [10:0] offset = rb_addr[10:0];
+  wire [10:0] filter_offset = offset - 11'h200;
+  wire in_filter = offset >= 11'h200 && offset < 11'h600 && filter_offset[5:3] != 3'd7
+      && 32'(filter_offset[9:6]) < FILTER_CHANNELS;
+  wire section_write = filter_write && in_filter && filter_offset[5:3] >= 3'd3;
+  logic [FILTER_CHANNELS-1:0] dirty_set;
+
+  always_comb begin
+    for (int c = 0; c < FILTER_CHANNELS; c++) begin
+      dirty_set[c] = filter_write && in_filter && filter_offset[9:6] == 4'(c);
+    end
+  end
+
+  wire [FILTER_CHANNELS-1:0] dirty_now = dirty | dirty_set;
+  wire filter_hold = deriving || section_write || |(dirty_now & filter_settling);
+
   // Previous cycle, and the copy cycle: 1 in the first copy_busy cycle, 257
   // in the last
-  wire start_rule = commit_pending && timeline_drained && (!core_running || issue_at_shot);
+  wire start_rule = commit_pending && timeline_drained && (!core_running || issue_at_shot)
+      && !filter_hold;
 
   logic running_before;
   logic [15:0] version_before;
   logic [3071:0] active_before;
+  logic [FILTER_W-1:0] filter_before;
+  logic [FILTER_CHANNELS-1:0] dirty_before;
+  logic [FILTER_CHANNELS-1:0] dirty_at_start;
   logic busy_before;
   logic done_before;
   logic start_before;
@@ -53,6 +83,8 @@ module rqc_commit_formal_twin (
     running_before <= rst_n;
     version_before <= version;
     active_before  <= active_values;
+    filter_before  <= filter_values;
+    dirty_before   <= dirty_now;
     busy_before    <= copy_busy;
     done_before    <= commit_done_pulse;
     start_before   <= start_rule;
@@ -63,8 +95,14 @@ module rqc_commit_formal_twin (
     end
   end
 
-  wire  [ 8:0] copy_index = copy_busy ? copy_count + 1'b1 : '0;
-  wire         copy_start = running_before && copy_busy && !busy_before;
+  wire [8:0] copy_index = copy_busy ? copy_count + 1'b1 : '0;
+  wire       copy_start = running_before && copy_busy && !busy_before;
+
+  always @(posedge clk) begin
+    if (copy_start) begin
+      dirty_at_start <= dirty_before;
+    end
+  end
 
   // Register bus: one access outstanding, fields stable until the acknowledge
   logic        outstanding;
@@ -148,6 +186,31 @@ module rqc_commit_formal_twin (
   assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) copy_busy |-> !shadow_write)
   else $error("shadow copy written during the copy");
 
+  // Filters: the copy takes a finished derivation, the dirty channels clear
+  // in the start cycle and each of them gets one load pulse, in S + 2
+  a_filter_at_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      running_before && filter_values != filter_before |-> copy_index == 9'd2)
+  else $error("active filter settings changed outside the copy's first cycle");
+
+  a_derived_before_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) copy_busy |-> !deriving)
+  else $error("derivation running during the copy");
+
+  a_dirty_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) copy_busy |-> dirty == '0)
+  else $error("dirty channels left set by the copy");
+
+  a_load_at_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      copy_start |=> filter_load == dirty_at_start)
+  else $error("filter_load in S + 2 is not the channels dirty at the start");
+
+  a_load_only_at_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      filter_load != '0 |-> copy_index == 9'd2)
+  else $error("filter_load outside S + 2");
+
   // The new version is the shadow copy
   a_entry_copied :
   assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
@@ -156,7 +219,10 @@ module rqc_commit_formal_twin (
 
 endmodule
 
-bind rqc_calib_bank rqc_commit_formal_twin u_commit_formal_twin (
+bind rqc_calib_bank rqc_commit_formal_twin #(
+    .FILTER_CHANNELS(FILTER_CHANNELS),
+    .FILTER_W($bits({filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b}))
+) u_commit_formal_twin (
     .clk(clk),
     .rst_n(rst_n),
     .rb_cal_req(rb_cal_req),
@@ -178,9 +244,15 @@ bind rqc_calib_bank rqc_commit_formal_twin u_commit_formal_twin (
     .shadow_write(u_regs.wr_en || (u_table.u_shadow_ram.cs && u_table.u_shadow_ram.we)),
 `ifdef RQC_RAM_MACROS
     .entry_check(1'b0),
-    .entry_match(1'b0)
+    .entry_match(1'b0),
 `else
     .entry_check(1'b1),
-    .entry_match(u_table.u_active_ram.wdata == u_table.u_shadow_ram.g_flops.mem[u_table.wr_ptr_reg])
+    .entry_match(u_table.u_active_ram.wdata == u_table.u_shadow_ram.g_flops.mem[u_table.wr_ptr_reg]),
 `endif
+    .filter_write(u_filter.wr_en),
+    .deriving(u_filter.deriving),
+    .dirty(u_filter.dirty_reg),
+    .filter_settling(filter_settling),
+    .filter_values({filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b}),
+    .filter_load(filter_load)
 );
