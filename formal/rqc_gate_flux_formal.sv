@@ -1,7 +1,7 @@
 `include "rqc_defs.vh"
 
 // Proof harness for the flux unit's read word gate, one channel, every input
-// free and the lane clock running with clk
+// but the filter settings free and the lane clock running with clk
 module rqc_gate_flux_formal (
     input logic         clk,
     input logic         rst_n,
@@ -40,6 +40,12 @@ module rqc_gate_flux_formal (
       .flux_pulse_flat (pulse_flat),
       .flux_scale      (scale),
       .flux_offset     (offset),
+      .filter_enable   (1'b0),
+      .filter_taps     ('0),
+      .filter_on       ('0),
+      .filter_coef_a   ('0),
+      .filter_coef_b   ('0),
+      .filter_load     (1'b0),
       .lmem_req        (lmem_req),
       .lmem_we         (lmem_we),
       .lmem_sel        (lmem_sel),
@@ -50,7 +56,8 @@ module rqc_gate_flux_formal (
       .busy            (),
       .cut_pulse       (),
       .cut_channel     (),
-      .sat_pulse       ()
+      .sat_pulse       (),
+      .filter_settling ()
   );
 
   // Start in reset

@@ -65,6 +65,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_feedline.v" -match "*'timebase'[1:0]
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'gain_product'[15:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'product'[32,14:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'sample_offset'[11]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'step'[11]*"
 
 // Timeline: conditions read only the bit and sequence number of a result
 // register, not its late and gap flags

@@ -1,39 +1,50 @@
 `include "rqc_defs.vh"
 
-// One flux channel: envelope playback, scale, static offset and hold.
-// In the event cycle we plan which envelope sample each position of the DAC
-// cycle eight cycles ahead plays and queue the words it needs. A word holds
-// eight samples, so the one RAM port drains the queue in time, and the select
-// stage five cycles later finds every word among the last four reads. Between
-// pulses the output holds the offset plus the last scaled sample.
+// One flux channel: envelope playback, scale, static offset and hold, ahead of
+// the predistortion filter. In the event cycle we plan the four samples of the
+// DAC cycle eight cycles on and read a new pulse's first word at once. Every
+// later word is scheduled two plans ahead, so the one RAM port is free for the
+// next pulse's first two words. The channel hands the filter its word five
+// cycles before the DAC cycle, and between pulses it holds the last sample.
 module rqc_flux_channel #(
-    parameter CHANNEL = 0
+    parameter CHANNEL  = 0,
+    parameter TAPS     = `RQC_FILTER_TAPS,
+    parameter SECTIONS = `RQC_FILTER_SECTIONS
 ) (
-    input  wire         lane_clk,
-    input  wire         rst_n,
-    input  wire         core_rst_n,
+    input  wire                     lane_clk,
+    input  wire                     rst_n,
+    input  wire                     core_rst_n,
+    input  wire                     test_mode,
     // event of this channel
-    input  wire         pulse_valid,
-    input  wire [  1:0] pulse_pos,
-    input  wire [ 10:0] pulse_start,
-    input  wire [ 11:0] pulse_len,
-    input  wire [ 15:0] pulse_amp,
-    input  wire [ 11:0] pulse_flat,
-    input  wire [ 15:0] scale,
-    input  wire [ 15:0] offset,
+    input  wire                     pulse_valid,
+    input  wire [              1:0] pulse_pos,
+    input  wire [             10:0] pulse_start,
+    input  wire [             11:0] pulse_len,
+    input  wire [             15:0] pulse_amp,
+    input  wire [             11:0] pulse_flat,
+    input  wire [             15:0] scale,
+    input  wire [             15:0] offset,
+    // filter settings
+    input  wire                     filter_enable,
+    input  wire [      TAPS*16-1:0] filter_taps,
+    input  wire [     SECTIONS-1:0] filter_on,
+    input  wire [SECTIONS*8*32-1:0] filter_coef_a,
+    input  wire [SECTIONS*4*25-1:0] filter_coef_b,
+    input  wire                     filter_load,
     // lane memory bus
-    input  wire         lmem_req,
-    input  wire         lmem_we,
-    input  wire [  6:0] lmem_sel,
-    input  wire [  7:0] lmem_addr,
-    input  wire [127:0] lmem_wdata,
-    output wire [127:0] host_rdata,
-    output wire         host_reading,
+    input  wire                     lmem_req,
+    input  wire                     lmem_we,
+    input  wire [              6:0] lmem_sel,
+    input  wire [              7:0] lmem_addr,
+    input  wire [            127:0] lmem_wdata,
+    output wire [            127:0] host_rdata,
+    output wire                     host_reading,
     // out
-    output reg  [ 63:0] dac_data,
-    output reg          sat_pulse,
-    output wire         active,
-    output wire         cut_pulse
+    output wire [             63:0] dac_data,
+    output wire                     sat_pulse,
+    output wire                     active,
+    output wire                     settling,
+    output wire                     cut_pulse
 );
 
   localparam integer POSITIONS = `RQC_SAMPLES;
@@ -43,9 +54,8 @@ module rqc_flux_channel #(
   localparam integer COUNT_W = 14;
   localparam integer SAMPLE_W = 16;
   localparam integer SCALED_W = 17;
-  localparam integer QUEUE_DEPTH = 4;
-  localparam integer DELAY = 5;
-  localparam integer PLAN_W = POSITIONS * (1 + 1 + WORD_W + SUB_W);
+  localparam integer FETCH_DEPTH = 2;
+  localparam integer TAIL = 4;
   localparam integer SEL_CHANNEL = 64 + CHANNEL;
 
   // Spacing rule
@@ -63,7 +73,6 @@ module rqc_flux_channel #(
   reg         [       12:0] play_hold_end_reg;
   reg         [       11:0] play_flat_reg;
   reg         [       15:0] play_amp_reg;
-  reg         [ WORD_W-1:0] play_word_reg;
   reg         [MIN_GAP-2:0] recent_reg;
 
   // Incoming pulse
@@ -75,9 +84,9 @@ module rqc_flux_channel #(
   wire                      drop = new_real && (|recent_reg);
 
   // Effective scale, g = (S a) >>> 16
-  // We multiply from the held amplitude in the cycle after the event, well
-  // before the select stage needs the product. S only changes at a commit,
-  // and a commit waits for the lane to drain.
+  // We multiply from the held amplitude in the cycle after the event, so the
+  // product is ready for the scale stage two cycles after the event. S only
+  // changes at a commit, and a commit waits for the lane to drain.
   wire signed [       31:0] scale_wide = $signed({{16{scale[15]}}, scale});
   wire signed [       31:0] amp_wide = $signed({16'd0, play_amp_reg});
   wire signed [       31:0] gain_product = scale_wide * amp_wide;
@@ -94,12 +103,22 @@ module rqc_flux_channel #(
   // Envelope offset under the flat-top rule
   `include "rqc_flat_top.vh"
 
+  // Envelope word of a sample, from the pulse start and the sample offset
+  function automatic [7:0] word_of;
+    input [10:0] start;
+    input [11:0] step;
+    reg carry;
+    begin
+      carry   = ({1'b0, start[2:0]} + {1'b0, step[2:0]}) > 4'd7;
+      word_of = start[10:3] + step[10:3] + {7'd0, carry};
+    end
+  endfunction
+
   // Sample plan of the event cycle
   reg     [       POSITIONS-1:0] old_live;
   reg     [       POSITIONS-1:0] new_live;
   reg     [POSITIONS*WORD_W-1:0] plan_word;
   reg     [ POSITIONS*SUB_W-1:0] plan_sub;
-  reg     [          WORD_W-1:0] old_last_word;
   reg     [          WORD_W-1:0] new_last_word;
   reg     [         COUNT_W-1:0] old_n;
   reg     [         COUNT_W-1:0] new_n;
@@ -113,7 +132,6 @@ module rqc_flux_channel #(
     new_live = {POSITIONS{1'b0}};
     plan_word = {POSITIONS * WORD_W{1'b0}};
     plan_sub = {POSITIONS * SUB_W{1'b0}};
-    old_last_word = play_word_reg;
     new_last_word = pulse_start[10:3];
     cut_live = 1'b0;
     for (k = 0; k < POSITIONS; k = k + 1) begin
@@ -133,19 +151,11 @@ module rqc_flux_channel #(
         old_live[k]   = play_active_reg && (old_n < {1'b0, play_total_reg});
         sample_offset = envelope_offset(old_n, play_half_reg, play_hold_end_reg, play_flat_reg);
         sample_index  = play_start_reg + sample_offset[10:0];
-        if (old_live[k]) begin
-          old_last_word = sample_index[10:3];
-        end
       end
       plan_word[k*WORD_W+:WORD_W] = sample_index[10:3];
       plan_sub[k*SUB_W+:SUB_W]    = sample_index[2:0];
     end
   end
-
-  // Words to read for this plan, oldest first
-  wire [ WORD_W-1:0] new_first_word = pulse_start[10:3];
-  wire               old_read = (|old_live) && (old_last_word != play_word_reg);
-  wire               new_second = accept && (new_last_word != new_first_word);
 
   // Next pulse state
   wire [COUNT_W-1:0] play_base_step = play_base_reg + 4;
@@ -161,7 +171,6 @@ module rqc_flux_channel #(
       play_hold_end_reg <= 13'd0;
       play_flat_reg     <= 12'd0;
       play_amp_reg      <= 16'd0;
-      play_word_reg     <= {WORD_W{1'b0}};
       recent_reg        <= {(MIN_GAP - 1) {1'b0}};
     end else begin
       recent_reg <= {recent_reg[MIN_GAP-3:0], accept};
@@ -174,79 +183,134 @@ module rqc_flux_channel #(
         play_hold_end_reg <= new_hold_end;
         play_flat_reg     <= pulse_flat;
         play_amp_reg      <= pulse_amp;
-        play_word_reg     <= new_last_word;
       end else if (play_active_reg) begin
         play_active_reg <= play_base_step < {1'b0, play_total_reg};
         play_base_reg   <= play_base_step;
-        play_word_reg   <= old_last_word;
       end
     end
   end
 
-  // Read queue
-  // Requests enter in plan order and leave one a cycle while the host is not
-  // using the port. A word planned in cycle X is read by X + 4 at the latest.
-  reg     [     WORD_W-1:0] queue_reg                                        [0:QUEUE_DEPTH-1];
-  reg     [QUEUE_DEPTH-1:0] queue_valid_reg;
-  wire    [            6:0] sel_channel = SEL_CHANNEL[6:0];
-  wire                      host_hit = lmem_req && (lmem_sel == sel_channel);
-  wire                      issue = queue_valid_reg[0] && !host_hit;
+  // Last words of the coming plans
+  // A plan's words are the last word of the plan before and its own last
+  // word, because the sample index never falls. So we fetch each plan's last
+  // word, found from the pulse playing after this cycle two plans ahead, and
+  // for a new pulse also from its second plan.
+  wire [COUNT_W-1:0] next_base = accept ? new_base : play_base_step;
+  wire [12:0] next_total = accept ? new_total : play_total_reg;
+  wire [10:0] next_half = accept ? new_half : play_half_reg;
+  wire [12:0] next_hold_end = accept ? new_hold_end : play_hold_end_reg;
+  wire [11:0] next_flat = accept ? pulse_flat : play_flat_reg;
+  wire [10:0] next_start = accept ? pulse_start : play_start_reg;
+  wire next_playing = accept || play_active_reg;
 
-  reg     [     WORD_W-1:0] queue_next                                       [0:QUEUE_DEPTH-1];
-  reg     [QUEUE_DEPTH-1:0] queue_valid_next;
-  reg     [            2:0] fill;
-  integer                   slot;
+  wire [COUNT_W-1:0] ahead_first = next_base + 4;
+  wire [COUNT_W-1:0] ahead_end = next_base + 7;
+  wire [COUNT_W-1:0] next_final = {1'b0, next_total} - 1;
+  wire ahead_live = next_playing && (ahead_first < {1'b0, next_total});
+  wire [COUNT_W-1:0] ahead_n = (ahead_end < {1'b0, next_total}) ? ahead_end : next_final;
+  wire [WORD_W-1:0] ahead_word = word_of(
+      next_start, envelope_offset(ahead_n, next_half, next_hold_end, next_flat)
+  );
+
+  wire [COUNT_W-1:0] second_end = new_base + 3;
+  wire [COUNT_W-1:0] new_final = {1'b0, new_total} - 1;
+  wire second_live = new_base < {1'b0, new_total};
+  wire [COUNT_W-1:0] second_n = (second_end < {1'b0, new_total}) ? second_end : new_final;
+  wire [WORD_W-1:0] second_word = word_of(
+      pulse_start, envelope_offset(second_n, new_half, new_hold_end, pulse_flat)
+  );
+
+  // Word reads
+  // A new pulse reads its first word in the event cycle and cancels what the
+  // cut pulse still had scheduled. Every other read waits in a two-entry
+  // fetch queue and leaves one a cycle. A plan's last word enters the queue
+  // two cycles before the plan and leaves by the plan's own cycle, which
+  // leaves the event cycle and the one after free for the next pulse.
+  wire [WORD_W-1:0] new_first_word = pulse_start[10:3];
+  wire new_span = accept && (new_last_word != new_first_word);
+
+  reg [WORD_W-1:0] fetch_word_reg[0:FETCH_DEPTH-1];
+  reg [FETCH_DEPTH-1:0] fetch_valid_reg;
+  reg [WORD_W-1:0] scheduled_reg;
+
+  wire [6:0] sel_channel = SEL_CHANNEL[6:0];
+  wire host_hit = lmem_req && (lmem_sel == sel_channel);
+  wire issue = fetch_valid_reg[0] && !accept && !host_hit;
+
+  reg [WORD_W-1:0] fetch_word_next[0:FETCH_DEPTH-1];
+  reg [FETCH_DEPTH-1:0] fetch_valid_next;
+  reg [WORD_W-1:0] scheduled_next;
+  reg [1:0] push_count;
+  reg [WORD_W-1:0] push_word[0:1];
+  reg kept;
+  integer slot;
 
   always @(*) begin
-    for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
-      queue_next[slot] = queue_reg[slot];
+    push_count = 2'd0;
+    push_word[0] = {WORD_W{1'b0}};
+    push_word[1] = {WORD_W{1'b0}};
+    scheduled_next = accept ? new_first_word : scheduled_reg;
+
+    // New pulse, its own second word first
+    if (new_span) begin
+      push_word[0] = new_last_word;
+      push_count = 2'd1;
+      scheduled_next = new_last_word;
+    end else if (accept && second_live && second_word != scheduled_next) begin
+      push_word[0] = second_word;
+      push_count = 2'd1;
+      scheduled_next = second_word;
     end
-    queue_valid_next = queue_valid_reg;
-    if (issue) begin
-      for (slot = 0; slot < QUEUE_DEPTH - 1; slot = slot + 1) begin
-        queue_next[slot] = queue_reg[slot+1];
-      end
-      queue_next[QUEUE_DEPTH-1] = {WORD_W{1'b0}};
-      queue_valid_next = {1'b0, queue_valid_reg[QUEUE_DEPTH-1:1]};
+
+    // Plan two ahead
+    if (ahead_live && ahead_word != scheduled_next) begin
+      push_word[push_count[0]] = ahead_word;
+      push_count = push_count + 2'd1;
+      scheduled_next = ahead_word;
     end
-    fill = 3'd0;
-    for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
-      fill = fill + {2'b00, queue_valid_next[slot]};
+
+    // Queue after cancel or issue
+    for (slot = 0; slot < FETCH_DEPTH; slot = slot + 1) begin
+      fetch_word_next[slot] = fetch_word_reg[slot];
     end
-    if (old_read) begin
-      queue_next[fill[1:0]] = old_last_word;
-      queue_valid_next[fill[1:0]] = 1'b1;
-      fill = fill + 3'd1;
-    end
+    fetch_valid_next = fetch_valid_reg;
     if (accept) begin
-      queue_next[fill[1:0]] = new_first_word;
-      queue_valid_next[fill[1:0]] = 1'b1;
-      fill = fill + 3'd1;
+      fetch_valid_next = {FETCH_DEPTH{1'b0}};
+    end else if (issue) begin
+      fetch_word_next[0] = fetch_word_reg[1];
+      fetch_valid_next   = {1'b0, fetch_valid_reg[1]};
     end
-    if (new_second) begin
-      queue_next[fill[1:0]] = new_last_word;
-      queue_valid_next[fill[1:0]] = 1'b1;
+    kept = fetch_valid_next[0];
+    if (push_count != 2'd0) begin
+      fetch_word_next[kept]  = push_word[0];
+      fetch_valid_next[kept] = 1'b1;
+    end
+    if (push_count == 2'd2) begin
+      fetch_word_next[1]  = push_word[1];
+      fetch_valid_next[1] = 1'b1;
     end
   end
 
   always @(posedge lane_clk) begin
     if (!core_rst_n) begin
-      for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
-        queue_reg[slot] <= {WORD_W{1'b0}};
+      for (slot = 0; slot < FETCH_DEPTH; slot = slot + 1) begin
+        fetch_word_reg[slot] <= {WORD_W{1'b0}};
       end
-      queue_valid_reg <= {QUEUE_DEPTH{1'b0}};
+      fetch_valid_reg <= {FETCH_DEPTH{1'b0}};
+      scheduled_reg   <= {WORD_W{1'b0}};
     end else begin
-      for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
-        queue_reg[slot] <= queue_next[slot];
+      for (slot = 0; slot < FETCH_DEPTH; slot = slot + 1) begin
+        fetch_word_reg[slot] <= fetch_word_next[slot];
       end
-      queue_valid_reg <= queue_valid_next;
+      fetch_valid_reg <= fetch_valid_next;
+      scheduled_reg   <= scheduled_next;
     end
   end
 
   // Envelope RAM
-  wire              ram_cs = host_hit || issue;
+  wire              ram_cs = host_hit || accept || issue;
   wire              ram_we = host_hit && lmem_we;
-  wire [WORD_W-1:0] ram_addr = host_hit ? lmem_addr : queue_reg[0];
+  wire [WORD_W-1:0] ram_addr = host_hit ? lmem_addr : accept ? new_first_word : fetch_word_reg[0];
   wire [DATA_W-1:0] ram_rdata;
 
   rqc_ram_sp #(
@@ -262,10 +326,9 @@ module rqc_flux_channel #(
   );
 
   // Recent reads, with their addresses
-  // The select stage runs five cycles behind the plan and the queue reads as
-  // soon as it can, so a word still in use can be followed by up to five
-  // newer reads before its last select.
-  localparam integer HOLDS = 5;
+  // The pick stage finds every word of its plan among the RAM output and the
+  // two reads before it, newest first.
+  localparam integer HOLDS = 2;
 
   reg     [DATA_W-1:0] hold_word_reg[0:HOLDS-1];
   reg     [WORD_W-1:0] tag_reg      [  0:HOLDS];
@@ -309,123 +372,122 @@ module rqc_flux_channel #(
   assign host_rdata   = {DATA_W{host_read_reg}} & ram_rdata;
   assign host_reading = host_read_reg;
 
-  // Plan delay to the select stage
-  wire    [PLAN_W-1:0] plan_now = {new_live, old_live | new_live, plan_word, plan_sub};
-  reg     [PLAN_W-1:0] plan_delay_reg                                                  [0:DELAY-1];
-  reg     [      15:0] gain_old_reg                                                    [1:DELAY-1];
-  reg     [      15:0] gain_new_reg                                                    [2:DELAY-1];
-  integer              stage;
+  // Plan register
+  // A late position takes the new pulse's second word, which is read in the
+  // cycle after the event and reaches the scale stage straight from the RAM.
+  wire [POSITIONS-1:0] plan_live = old_live | new_live;
+  reg  [POSITIONS-1:0] plan_late;
 
-  // The gain of the running pulse is in play_gain_reg one cycle after the
-  // plan and that of a new pulse two cycles after, so the gains join the
-  // delay line there.
-  localparam integer LIVE_LSB = POSITIONS * (SUB_W + WORD_W);
-  localparam integer NEW_LSB = POSITIONS * (SUB_W + WORD_W + 1);
-
-  wire [POSITIONS-1:0] first_live = plan_delay_reg[0][LIVE_LSB+:POSITIONS];
-  wire [POSITIONS-1:0] first_new = plan_delay_reg[0][NEW_LSB+:POSITIONS];
-  wire [POSITIONS-1:0] second_new = plan_delay_reg[1][NEW_LSB+:POSITIONS];
-
-  always @(posedge lane_clk) begin
-    if (!core_rst_n) begin
-      for (stage = 0; stage < DELAY; stage = stage + 1) begin
-        plan_delay_reg[stage] <= {PLAN_W{1'b0}};
-      end
-      for (stage = 1; stage < DELAY; stage = stage + 1) begin
-        gain_old_reg[stage] <= 16'd0;
-      end
-      for (stage = 2; stage < DELAY; stage = stage + 1) begin
-        gain_new_reg[stage] <= 16'd0;
-      end
-    end else begin
-      plan_delay_reg[0] <= plan_now;
-      for (stage = 1; stage < DELAY; stage = stage + 1) begin
-        plan_delay_reg[stage] <= plan_delay_reg[stage-1];
-      end
-      gain_old_reg[1] <= (|(first_live & ~first_new)) ? play_gain_reg : 16'd0;
-      for (stage = 2; stage < DELAY; stage = stage + 1) begin
-        gain_old_reg[stage] <= gain_old_reg[stage-1];
-      end
-      gain_new_reg[2] <= (|second_new) ? play_gain_reg : 16'd0;
-      for (stage = 3; stage < DELAY; stage = stage + 1) begin
-        gain_new_reg[stage] <= gain_new_reg[stage-1];
-      end
+  always @(*) begin
+    for (k = 0; k < POSITIONS; k = k + 1) begin
+      plan_late[k] = new_live[k] && (plan_word[k*WORD_W+:WORD_W] != new_first_word);
     end
   end
 
-  // Sample select
-  wire    [            PLAN_W-1:0] plan_due = plan_delay_reg[DELAY-1];
-  wire    [   POSITIONS*SUB_W-1:0] due_sub = plan_due[0+:POSITIONS*SUB_W];
-  wire    [  POSITIONS*WORD_W-1:0] due_word = plan_due[POSITIONS*SUB_W+:POSITIONS*WORD_W];
-  wire    [         POSITIONS-1:0] due_live = plan_due[POSITIONS*(SUB_W+WORD_W)+:POSITIONS];
-  wire    [         POSITIONS-1:0] due_new = plan_due[POSITIONS*(SUB_W+WORD_W+1)+:POSITIONS];
+  reg [       POSITIONS-1:0] plan_live_reg;
+  reg [       POSITIONS-1:0] plan_new_reg;
+  reg [       POSITIONS-1:0] plan_late_reg;
+  reg [POSITIONS*WORD_W-1:0] plan_word_reg;
+  reg [ POSITIONS*SUB_W-1:0] plan_sub_reg;
 
-  reg     [            DATA_W-1:0] select_word;
+  always @(posedge lane_clk) begin
+    if (!core_rst_n) begin
+      plan_live_reg <= {POSITIONS{1'b0}};
+      plan_new_reg  <= {POSITIONS{1'b0}};
+      plan_late_reg <= {POSITIONS{1'b0}};
+      plan_word_reg <= {POSITIONS * WORD_W{1'b0}};
+      plan_sub_reg  <= {POSITIONS * SUB_W{1'b0}};
+    end else begin
+      plan_live_reg <= plan_live;
+      plan_new_reg  <= new_live;
+      plan_late_reg <= plan_late;
+      plan_word_reg <= plan_word;
+      plan_sub_reg  <= plan_sub;
+    end
+  end
+
+  // Pick stage
+  // The running pulse's gain is already in play_gain_reg here. A new
+  // pulse's gain arrives a cycle later and is taken in the scale stage.
+  reg     [            DATA_W-1:0] pick_word;
   reg     [            WORD_W-1:0] want;
-  reg     [POSITIONS*SAMPLE_W-1:0] env_next;
-  reg     [      POSITIONS*16-1:0] gain_next;
+  reg     [POSITIONS*SAMPLE_W-1:0] pick_sample_next;
+  reg     [      POSITIONS*16-1:0] pick_gain_next;
   integer                          lane;
-  integer                          pick;
 
   always @(*) begin
-    env_next  = {POSITIONS * SAMPLE_W{1'b0}};
-    gain_next = {POSITIONS * 16{1'b0}};
+    pick_sample_next = {POSITIONS * SAMPLE_W{1'b0}};
+    pick_gain_next   = {POSITIONS * 16{1'b0}};
     for (lane = 0; lane < POSITIONS; lane = lane + 1) begin
-      want = due_word[lane*WORD_W+:WORD_W];
-      select_word = hold_word_reg[HOLDS-1];
-      for (pick = HOLDS - 1; pick >= 1; pick = pick - 1) begin
-        if (tag_reg[pick] == want) begin
-          select_word = hold_word_reg[pick-1];
+      want = plan_word_reg[lane*WORD_W+:WORD_W];
+      pick_word = hold_word_reg[HOLDS-1];
+      for (depth = HOLDS - 1; depth >= 1; depth = depth - 1) begin
+        if (tag_reg[depth] == want) begin
+          pick_word = hold_word_reg[depth-1];
         end
       end
       if (tag_reg[0] == want) begin
-        select_word = ram_rdata;
+        pick_word = ram_rdata;
       end
-      if (due_live[lane]) begin
-        env_next[lane*SAMPLE_W+:SAMPLE_W] = select_word[{
-          due_sub[lane*SUB_W+:SUB_W], 4'd0
+      if (plan_live_reg[lane] && !plan_late_reg[lane]) begin
+        pick_sample_next[lane*SAMPLE_W+:SAMPLE_W] = pick_word[{
+          plan_sub_reg[lane*SUB_W+:SUB_W], 4'd0
         }+:SAMPLE_W];
-        gain_next[lane*16+:16] = due_new[lane] ? gain_new_reg[DELAY-1] : gain_old_reg[DELAY-1];
+      end
+      if (plan_live_reg[lane] && !plan_new_reg[lane]) begin
+        pick_gain_next[lane*16+:16] = play_gain_reg;
       end
     end
   end
 
-  reg [POSITIONS*SAMPLE_W-1:0] env_reg;
-  reg [      POSITIONS*16-1:0] gain_reg;
-  reg [         POSITIONS-1:0] env_live_reg;
+  reg [POSITIONS*SAMPLE_W-1:0] pick_sample_reg;
+  reg [      POSITIONS*16-1:0] pick_gain_reg;
+  reg [         POSITIONS-1:0] pick_live_reg;
+  reg [         POSITIONS-1:0] pick_new_reg;
+  reg [         POSITIONS-1:0] pick_late_reg;
+  reg [   POSITIONS*SUB_W-1:0] pick_sub_reg;
 
   always @(posedge lane_clk) begin
     if (!core_rst_n) begin
-      env_reg      <= {POSITIONS * SAMPLE_W{1'b0}};
-      gain_reg     <= {POSITIONS * 16{1'b0}};
-      env_live_reg <= {POSITIONS{1'b0}};
+      pick_sample_reg <= {POSITIONS * SAMPLE_W{1'b0}};
+      pick_gain_reg   <= {POSITIONS * 16{1'b0}};
+      pick_live_reg   <= {POSITIONS{1'b0}};
+      pick_new_reg    <= {POSITIONS{1'b0}};
+      pick_late_reg   <= {POSITIONS{1'b0}};
+      pick_sub_reg    <= {POSITIONS * SUB_W{1'b0}};
     end else begin
-      env_reg      <= env_next;
-      gain_reg     <= gain_next;
-      env_live_reg <= due_live;
+      pick_sample_reg <= pick_sample_next;
+      pick_gain_reg   <= pick_gain_next;
+      pick_live_reg   <= plan_live_reg;
+      pick_new_reg    <= plan_new_reg & plan_live_reg;
+      pick_late_reg   <= plan_late_reg & plan_live_reg;
+      pick_sub_reg    <= plan_sub_reg;
     end
   end
 
-  // Scaling, w = (v g + 2^14) >>> 15
+  // Scale stage, w = (v g + 2^14) >>> 15
+  // The multiplier takes the late word straight from the RAM output, so this
+  // stage is the RAM access, one sample mux and the multiply.
   localparam integer PRODUCT_W = 33;
   localparam signed [PRODUCT_W-1:0] SCALE_HALF = {{(PRODUCT_W - 15) {1'b0}}, 1'b1, 14'd0};
 
-  reg signed [PRODUCT_W-1:0] env_wide;
-  reg signed [PRODUCT_W-1:0] gain_wide;
-  reg signed [PRODUCT_W-1:0] product;
-  reg [POSITIONS*SCALED_W-1:0] scaled_next;
-  integer scale_lane;
+  reg        [          SAMPLE_W-1:0] operand_env;
+  reg        [                  15:0] operand_gain;
+  reg signed [         PRODUCT_W-1:0] env_wide;
+  reg signed [         PRODUCT_W-1:0] gain_wide;
+  reg signed [         PRODUCT_W-1:0] product;
+  reg        [POSITIONS*SCALED_W-1:0] scaled_next;
+  integer                             scale_lane;
 
   always @(*) begin
     for (scale_lane = 0; scale_lane < POSITIONS; scale_lane = scale_lane + 1) begin
-      env_wide = $signed(
-          {
-            {(PRODUCT_W - SAMPLE_W) {env_reg[scale_lane*SAMPLE_W+SAMPLE_W-1]}},
-            env_reg[scale_lane*SAMPLE_W+:SAMPLE_W]
-          }
-      );
-      gain_wide =
-          $signed({{(PRODUCT_W - 16) {gain_reg[scale_lane*16+15]}}, gain_reg[scale_lane*16+:16]});
+      operand_env = pick_sample_reg[scale_lane*SAMPLE_W+:SAMPLE_W];
+      if (pick_late_reg[scale_lane]) begin
+        operand_env = ram_rdata[{pick_sub_reg[scale_lane*SUB_W+:SUB_W], 4'd0}+:SAMPLE_W];
+      end
+      operand_gain = pick_new_reg[scale_lane] ? play_gain_reg : pick_gain_reg[scale_lane*16+:16];
+      env_wide = $signed({{(PRODUCT_W - SAMPLE_W) {operand_env[SAMPLE_W-1]}}, operand_env});
+      gain_wide = $signed({{(PRODUCT_W - 16) {operand_gain[15]}}, operand_gain});
       product = env_wide * gain_wide + SCALE_HALF;
       scaled_next[scale_lane*SCALED_W+:SCALED_W] = product[15+:SCALED_W];
     end
@@ -440,7 +502,7 @@ module rqc_flux_channel #(
       scaled_live_reg <= {POSITIONS{1'b0}};
     end else begin
       scaled_reg      <= scaled_next;
-      scaled_live_reg <= env_live_reg;
+      scaled_live_reg <= pick_live_reg;
     end
   end
 
@@ -451,62 +513,85 @@ module rqc_flux_channel #(
   localparam [SAMPLE_W-1:0] DAC_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam [SAMPLE_W-1:0] DAC_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
-  reg     [SCALED_W-1:0] held_reg;
-  reg     [SCALED_W-1:0] run_w;
-  reg     [   OUT_W-1:0] level;
-  reg     [        63:0] dac_next;
-  reg                    sat_next;
-  integer                out_lane;
+  reg     [          SCALED_W-1:0] held_reg;
+  reg     [          SCALED_W-1:0] run_w;
+  reg     [             OUT_W-1:0] level;
+  reg     [                  63:0] x_next;
+  reg     [POSITIONS*SCALED_W-1:0] w_next;
+  reg                              x_sat_next;
+  integer                          out_lane;
 
   always @(*) begin
-    run_w    = held_reg;
-    dac_next = 64'd0;
-    sat_next = 1'b0;
+    run_w      = held_reg;
+    x_next     = 64'd0;
+    w_next     = {POSITIONS * SCALED_W{1'b0}};
+    x_sat_next = 1'b0;
     for (out_lane = 0; out_lane < POSITIONS; out_lane = out_lane + 1) begin
       if (scaled_live_reg[out_lane]) begin
         run_w = scaled_reg[out_lane*SCALED_W+:SCALED_W];
       end
+      w_next[out_lane*SCALED_W+:SCALED_W] = run_w;
       level = {{2{offset[15]}}, offset} + {run_w[SCALED_W-1], run_w};
       if (level[OUT_W-1:SAMPLE_W-1] == {(OUT_W - SAMPLE_W + 1) {level[OUT_W-1]}}) begin
-        dac_next[out_lane*SAMPLE_W+:SAMPLE_W] = level[SAMPLE_W-1:0];
+        x_next[out_lane*SAMPLE_W+:SAMPLE_W] = level[SAMPLE_W-1:0];
       end else begin
-        dac_next[out_lane*SAMPLE_W+:SAMPLE_W] = level[OUT_W-1] ? DAC_MIN : DAC_MAX;
-        sat_next = 1'b1;
+        x_next[out_lane*SAMPLE_W+:SAMPLE_W] = level[OUT_W-1] ? DAC_MIN : DAC_MAX;
+        x_sat_next = 1'b1;
       end
     end
   end
 
-  // The bus is zero in a block reset and shows the offset in a core reset
   always @(posedge lane_clk) begin
-    if (!rst_n) begin
-      held_reg  <= {SCALED_W{1'b0}};
-      dac_data  <= 64'd0;
-      sat_pulse <= 1'b0;
-    end else if (!core_rst_n) begin
-      held_reg  <= {SCALED_W{1'b0}};
-      dac_data  <= {POSITIONS{offset}};
-      sat_pulse <= 1'b0;
+    if (!core_rst_n) begin
+      held_reg <= {SCALED_W{1'b0}};
     end else begin
-      held_reg  <= run_w;
-      dac_data  <= dac_next;
-      sat_pulse <= sat_next;
+      held_reg <= run_w;
     end
   end
 
-  // True while any register after this edge holds a live sample
-  reg plan_pending;
-  integer pending_stage;
+  // Predistortion filter, the last four stages and the DAC register
+  wire settled;
 
-  always @(*) begin
-    plan_pending = 1'b0;
-    for (pending_stage = 0; pending_stage < DELAY; pending_stage = pending_stage + 1) begin
-      plan_pending = plan_pending ||
-          (|plan_delay_reg[pending_stage][POSITIONS*(SUB_W+WORD_W)+:POSITIONS]);
+  rqc_flux_filter #(
+      .TAPS    (TAPS),
+      .SECTIONS(SECTIONS)
+  ) u_filter (
+      .lane_clk  (lane_clk),
+      .rst_n     (rst_n),
+      .core_rst_n(core_rst_n),
+      .test_mode (test_mode),
+      .enable    (filter_enable),
+      .taps      (filter_taps),
+      .section_on(filter_on),
+      .coef_a    (filter_coef_a),
+      .coef_b    (filter_coef_b),
+      .offset    (offset),
+      .load      (filter_load),
+      .x_next    (x_next),
+      .x_sat_next(x_sat_next),
+      .w_next    (w_next),
+      .dac_data  (dac_data),
+      .sat_pulse (sat_pulse),
+      .settled   (settled)
+  );
+
+  assign settling = !settled;
+
+  // Pulse pipeline past the scale stage
+  // The filter's stages carry the last sample to the DAC register four
+  // cycles after the hold stage, and the lane counts as busy until then.
+  reg [TAIL-1:0] tail_reg;
+
+  always @(posedge lane_clk) begin
+    if (!core_rst_n) begin
+      tail_reg <= {TAIL{1'b0}};
+    end else begin
+      tail_reg <= {tail_reg[TAIL-2:0], |scaled_live_reg};
     end
   end
 
-  assign active = play_active_reg || accept || plan_pending || (|env_live_reg) ||
-      (|scaled_live_reg) || (|queue_valid_reg);
+  assign active = play_active_reg || accept || (|fetch_valid_reg) || (|plan_live_reg) ||
+      (|pick_live_reg) || (|scaled_live_reg) || (|tail_reg);
 
   assign cut_pulse = (accept && cut_live) || drop;
 

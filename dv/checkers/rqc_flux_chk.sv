@@ -7,21 +7,24 @@ module rqc_flux_channel_chk (
     input logic        ram_we,
     input logic [ 7:0] ram_addr,
     input logic        host_hit,
-    input logic [ 3:0] queue_valid_reg,
+    input logic [ 1:0] fetch_valid_reg,
     input logic        issue,
-    input logic        old_read,
+    input logic [ 1:0] push_count,
     input logic        accept,
-    input logic        new_second,
     input logic        play_active_reg,
-    input logic [ 3:0] due_live,
-    input logic [31:0] due_word,
-    input logic [ 3:0] env_live_reg,
-    input logic [63:0] env_reg,
-    input logic [63:0] gain_reg,
+    input logic [ 3:0] plan_live_reg,
+    input logic [ 3:0] plan_late_reg,
+    input logic [31:0] plan_word_reg,
+    input logic [ 3:0] pick_live_reg,
+    input logic [ 3:0] pick_new_reg,
+    input logic [ 3:0] pick_late_reg,
+    input logic [63:0] pick_sample_reg,
+    input logic [63:0] pick_gain_reg,
+    input logic [ 3:0] scaled_live_reg,
     input logic        active
 );
 
-  localparam int DEPTH = 6;
+  localparam int DEPTH = 3;
 
   // Our own record of the last reads, packed so that the assertion samples it
   // like any other operand
@@ -45,43 +48,54 @@ module rqc_flux_channel_chk (
     return hit;
   endfunction
 
-  // The read queue never overflows
-  a_queue_room :
-  assert property (@(posedge lane_clk) disable iff (!core_rst_n) ($countones(
-      queue_valid_reg
-  ) - int'(issue) + int'(old_read) + int'(accept) + int'(new_second)) <= 4)
-  else $error("flux channel: read queue overflow");
+  // The fetch queue never overflows
+  a_fetch_room :
+  assert property (@(posedge lane_clk) disable iff (!core_rst_n) ((accept ? 0 : $countones(
+      fetch_valid_reg
+  ) - int'(issue)) + int'(push_count)) <= 2)
+  else $error("flux channel: fetch queue overflow");
 
-  // Every sample the select stage takes comes from one of the kept reads
   for (genvar k = 0; k < 4; k++) begin : g_position
+    // Every sample the pick stage takes comes from one of the last reads
     a_word_held :
-    assert property (@(posedge lane_clk) disable iff (!core_rst_n) due_live[k] |-> word_held(
-        due_word[k*8+:8], seen, seen_valid
+    assert property (@(posedge lane_clk) disable iff (!core_rst_n)
+        plan_live_reg[k] && !plan_late_reg[k] |-> word_held(
+        plan_word_reg[k*8+:8], seen, seen_valid
     ))
-    else $error("flux channel: select position %0d lost its envelope word", k);
+    else $error("flux channel: pick position %0d lost its envelope word", k);
+
+    // A late word is read in the pick cycle, so the scale stage finds it on
+    // the RAM output
+    a_word_late :
+    assert property (@(posedge lane_clk) disable iff (!core_rst_n)
+        plan_live_reg[k] && plan_late_reg[k] |->
+        (ram_cs && !ram_we && ram_addr == plan_word_reg[k*8+:8]))
+    else $error("flux channel: late word of position %0d not read in time", k);
 
     a_idle_operands :
     assert property (@(posedge lane_clk) disable iff (!core_rst_n)
-        !env_live_reg[k] |-> (env_reg[k*16+:16] == 0 && gain_reg[k*16+:16] == 0))
+        !pick_live_reg[k] |-> (pick_sample_reg[k*16+:16] == 0 && pick_gain_reg[k*16+:16] == 0 &&
+        !pick_new_reg[k] && !pick_late_reg[k]))
     else $error("flux channel: idle position %0d has non-zero multiplier operands", k);
   end
 
   // The host only reaches the RAM while nothing plays
   a_host_idle :
   assert property (@(posedge lane_clk) disable iff (!core_rst_n)
-      host_hit |-> (!play_active_reg && queue_valid_reg == 4'b0))
+      host_hit |-> (!play_active_reg && !accept && fetch_valid_reg == 2'b0))
   else $error("flux channel: host access while a pulse plays");
 
-  // Reads only for queued words or the host
+  // Reads only for a new pulse, fetched words or the host
   a_read_needed :
   assert property (@(posedge lane_clk) disable iff (!core_rst_n)
-      ram_cs |-> (host_hit || queue_valid_reg[0]))
+      ram_cs |-> (host_hit || accept || fetch_valid_reg[0]))
   else $error("flux channel: chip select without a request");
 
   // Nothing is left in flight once the channel reports idle
   a_idle_empty :
   assert property (@(posedge lane_clk) disable iff (!core_rst_n)
-      !active |-> (queue_valid_reg == 4'b0 && env_live_reg == 4'b0 && !play_active_reg))
+      !active |-> (fetch_valid_reg == 2'b0 && plan_live_reg == 4'b0 && pick_live_reg == 4'b0 &&
+      scaled_live_reg == 4'b0 && !play_active_reg))
   else $error("flux channel: idle with work in flight");
 
 endmodule
@@ -93,16 +107,19 @@ bind rqc_flux_channel rqc_flux_channel_chk u_chk (
     .ram_we         (ram_we),
     .ram_addr       (ram_addr),
     .host_hit       (host_hit),
-    .queue_valid_reg(queue_valid_reg),
+    .fetch_valid_reg(fetch_valid_reg),
     .issue          (issue),
-    .old_read       (old_read),
+    .push_count     (push_count),
     .accept         (accept),
-    .new_second     (new_second),
     .play_active_reg(play_active_reg),
-    .due_live       (due_live),
-    .due_word       (due_word),
-    .env_live_reg   (env_live_reg),
-    .env_reg        (env_reg),
-    .gain_reg       (gain_reg),
+    .plan_live_reg  (plan_live_reg),
+    .plan_late_reg  (plan_late_reg),
+    .plan_word_reg  (plan_word_reg),
+    .pick_live_reg  (pick_live_reg),
+    .pick_new_reg   (pick_new_reg),
+    .pick_late_reg  (pick_late_reg),
+    .pick_sample_reg(pick_sample_reg),
+    .pick_gain_reg  (pick_gain_reg),
+    .scaled_live_reg(scaled_live_reg),
     .active         (active)
 );

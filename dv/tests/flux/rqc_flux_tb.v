@@ -1,8 +1,11 @@
 // Flux unit on gated lane clocks, and a twin on the free clock
 `timescale 1ns / 1ps
+`include "rqc_defs.vh"
 
 module rqc_flux_tb #(
-    parameter CHANNELS = 16
+    parameter CHANNELS = 16,
+    parameter TAPS     = `RQC_FILTER_TAPS,
+    parameter SECTIONS = `RQC_FILTER_SECTIONS
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -28,21 +31,34 @@ module rqc_flux_tb #(
     output wire                   cut_pulse,
     output wire [            3:0] cut_channel,
     output wire [   CHANNELS-1:0] sat_pulse,
+    output wire [   CHANNELS-1:0] filter_settling,
     output wire [          127:0] free_lmem_rdata,
     output wire [CHANNELS*64-1:0] free_dac_flux_data,
     output wire [   CHANNELS-1:0] free_busy,
     output wire                   free_cut_pulse,
     output wire [            3:0] free_cut_channel,
-    output wire [   CHANNELS-1:0] free_sat_pulse
+    output wire [   CHANNELS-1:0] free_sat_pulse,
+    output wire [   CHANNELS-1:0] free_filter_settling
 );
 
+  // Filter settings, held here so that a test that leaves them alone runs
+  // with every filter disabled
+  reg [CHANNELS-1:0] filter_enable = {CHANNELS{1'b0}};
+  reg [CHANNELS*TAPS*16-1:0] filter_taps = {CHANNELS * TAPS * 16{1'b0}};
+  reg [CHANNELS*SECTIONS-1:0] filter_on = {CHANNELS * SECTIONS{1'b0}};
+  reg [CHANNELS*SECTIONS*8*32-1:0] filter_coef_a = {CHANNELS * SECTIONS * 8 * 32{1'b0}};
+  reg [CHANNELS*SECTIONS*4*25-1:0] filter_coef_b = {CHANNELS * SECTIONS * 4 * 25{1'b0}};
+  reg [CHANNELS-1:0] filter_load = {CHANNELS{1'b0}};
+
   // Lane clocks as the power manager forms them
+  wire [CHANNELS-1:0] lane_en = gate_en | busy | filter_settling | {CHANNELS{~rst_n | ~core_rst_n}};
+
   genvar channel;
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_gate
       rqc_clock_gate u_gate (
           .clk    (clk),
-          .en     (gate_en[channel] | busy[channel] | ~rst_n | ~core_rst_n),
+          .en     (lane_en[channel]),
           .test_en(1'b0),
           .gclk   (lane_clk[channel])
       );
@@ -50,7 +66,9 @@ module rqc_flux_tb #(
   endgenerate
 
   rqc_flux #(
-      .CHANNELS(CHANNELS)
+      .CHANNELS(CHANNELS),
+      .TAPS    (TAPS),
+      .SECTIONS(SECTIONS)
   ) gated (
       .clk             (clk),
       .lane_clk        (lane_clk),
@@ -65,6 +83,12 @@ module rqc_flux_tb #(
       .flux_pulse_flat (flux_pulse_flat),
       .flux_scale      (flux_scale),
       .flux_offset     (flux_offset),
+      .filter_enable   (filter_enable),
+      .filter_taps     (filter_taps),
+      .filter_on       (filter_on),
+      .filter_coef_a   (filter_coef_a),
+      .filter_coef_b   (filter_coef_b),
+      .filter_load     (filter_load),
       .lmem_req        (lmem_req),
       .lmem_we         (lmem_we),
       .lmem_sel        (lmem_sel),
@@ -75,11 +99,14 @@ module rqc_flux_tb #(
       .busy            (busy),
       .cut_pulse       (cut_pulse),
       .cut_channel     (cut_channel),
-      .sat_pulse       (sat_pulse)
+      .sat_pulse       (sat_pulse),
+      .filter_settling (filter_settling)
   );
 
   rqc_flux #(
-      .CHANNELS(CHANNELS)
+      .CHANNELS(CHANNELS),
+      .TAPS    (TAPS),
+      .SECTIONS(SECTIONS)
   ) free (
       .clk             (clk),
       .lane_clk        ({CHANNELS{clk}}),
@@ -94,6 +121,12 @@ module rqc_flux_tb #(
       .flux_pulse_flat (flux_pulse_flat),
       .flux_scale      (flux_scale),
       .flux_offset     (flux_offset),
+      .filter_enable   (filter_enable),
+      .filter_taps     (filter_taps),
+      .filter_on       (filter_on),
+      .filter_coef_a   (filter_coef_a),
+      .filter_coef_b   (filter_coef_b),
+      .filter_load     (filter_load),
       .lmem_req        (lmem_req),
       .lmem_we         (lmem_we),
       .lmem_sel        (lmem_sel),
@@ -104,7 +137,8 @@ module rqc_flux_tb #(
       .busy            (free_busy),
       .cut_pulse       (free_cut_pulse),
       .cut_channel     (free_cut_channel),
-      .sat_pulse       (free_sat_pulse)
+      .sat_pulse       (free_sat_pulse),
+      .filter_settling (free_filter_settling)
   );
 
 endmodule
