@@ -736,8 +736,12 @@ readout. A phase presented in cycle ``c`` gives its sine and cosine in
 Flux
 ----
 
-``rqc_flux #(CHANNELS)`` holds the flux channels (``rqc_flux_channel``), each
-on its own lane clock ``lane_clk[c]`` (lane ``6 + c`` at the top).
+``rqc_flux #(CHANNELS, TAPS, SECTIONS)`` holds the flux channels
+(``rqc_flux_channel``), each on its own lane clock ``lane_clk[c]`` (lane
+``6 + c`` at the top). A channel plays its envelope with its scale and offset,
+holds the last sample between pulses and hands its word to its predistortion
+filter (``rqc_flux_filter``), which owns the DAC register. ``TAPS`` and
+``SECTIONS`` size every filter, so a reduced layout can shrink them.
 
 .. list-table::
    :header-rows: 1
@@ -753,13 +757,24 @@ on its own lane clock ``lane_clk[c]`` (lane ``6 + c`` at the top).
        ``flux_pulse_amp[CHANNELS*16]``, ``flux_pulse_flat[CHANNELS*12]``
    * - Calibration
      - ``flux_scale[CHANNELS*16]``, ``flux_offset[CHANNELS*16]``
+   * - Filter
+     - ``filter_enable[CHANNELS]``, ``filter_taps[CHANNELS*TAPS*16]``,
+       ``filter_on[CHANNELS*SECTIONS]``,
+       ``filter_coef_a[CHANNELS*SECTIONS*8*32]``,
+       ``filter_coef_b[CHANNELS*SECTIONS*4*25]``, ``filter_load[CHANNELS]``
    * - Memory
      - lane memory bus, selects 64 to 79; out ``lmem_rdata[127:0]``
    * - Out
      - ``dac_flux_data[CHANNELS*64]``, ``busy[CHANNELS]``, ``cut_pulse``,
-       ``cut_channel[3:0]``, ``sat_pulse[CHANNELS]``
+       ``cut_channel[3:0]``, ``sat_pulse[CHANNELS]``,
+       ``filter_settling[CHANNELS]``
 
-An event presented in cycle ``E`` plays at cycle ``E + 8``:
+Channel ``c`` takes the slice of each filter input that starts at ``c``
+times its width. The settings come from the active calibration, and
+``filter_load`` is the commit's load pulse in cycle ``S + 2``.
+
+An event presented in cycle ``E`` plays at cycle ``E + 8``. The channel
+needs four cycles and the filter the other four:
 
 .. list-table::
    :header-rows: 1
@@ -767,36 +782,100 @@ An event presented in cycle ``E`` plays at cycle ``E + 8``:
    * - Cycle
      - Step
    * - ``E``
-     - Plan the four samples of the DAC cycle, queue the words they need,
-       hold ``a``
+     - Plan the four samples of the DAC cycle, read a new pulse's first
+       word, queue the last words of the coming plans, hold ``a``
    * - ``E + 1``
-     - ``g = (S a) >>> 16`` from the held amplitude, first queued read
-   * - ``E + 1`` to ``E + 4``
-     - Plan and gains wait in the delay line while the queue reads
-   * - ``E + 5``
-     - Select the samples from the last six reads
-   * - ``E + 6``
-     - ``w = (v g + 2^14) >>> 15``
-   * - ``E + 7``
-     - Hold, ``O + w`` saturated, DAC register
+     - Pick each position's sample from the RAM output or the two words
+       read before it, read a queued word, ``g = (S a) >>> 16``
+   * - ``E + 2``
+     - ``w = (v g + 2^14) >>> 15``, a late position taking its sample
+       straight from the RAM output
+   * - ``E + 3``
+     - Hold, ``x = sat16(O + w)`` with the offset of this cycle, to the
+       filter as ``x_next``, ``w_next`` and ``x_sat_next``
+   * - ``E + 4`` to ``E + 7``
+     - Filter, DAC register
 
-A word holds eight samples, so the one RAM port reads every queued word from
-``E + 1`` on, well before the select stage needs it. The gain product is
-registered, and the gain of the running pulse joins the delay line from that
-register in ``E + 1`` and the gain of a new pulse in ``E + 2``, so no multiply
-sits behind the plan in the event cycle. In ``E + 7`` each position without a
-sample repeats the last ``w``. Pulses on one channel must start at least four
-cycles apart, or the single port could owe more words than it can read in
-time. A pulse that starts sooner is dropped and reported like a cut.
+Reads
+~~~~~
 
-The DAC register reloads from the current ``flux_offset`` on every lane clock
-edge, so a commit moves the held output when the power manager opens the
-gate during ``copy_busy``; the unit itself needs no ``copy_busy``. The DAC
-register is zero while ``rst_n`` is low and shows the offset while
-``core_rst_n`` alone is low, with ``w`` cleared. ``sat_pulse[c]`` is high with
-every DAC word of the channel that has a saturated sample, held ones
-included. ``busy``, ``cut_pulse`` and ``cut_channel`` behave as in tone
-synthesis.
+The channel has one RAM port, which gives one word of eight samples a
+cycle. A pulse moves at most four samples a cycle and its sample index never
+falls, so a plan only uses the last word of the plan before it and its own
+last word, and a pulse crosses into a new word at most every second plan.
+What needs care is the start of a pulse. Its first plan can need two new
+words and the cut pulse two words of its own, all by the pick stage.
+
+We therefore fetch the running pulse ahead. In every cycle the channel works
+out the last word of the plan two cycles on, for the pulse that will be
+playing then, and queues it when it differs from the last word it scheduled.
+The queue has two entries and issues one a cycle from a register, so each of
+these words is read by the cycle of the plan that first needs it. That
+leaves the event cycle and the cycle after it free for a new pulse. Its first
+word is read in ``E`` straight from ``pulse_start``, and the new pulse cancels
+what the queue still holds for the pulse it cuts. If its first plan runs into
+the next word, that word is queued first and read in ``E + 1``, too late for
+the pick stage. Those positions are marked late and the scale stage takes
+their samples directly from the RAM output. For example, a pulse at position
+1 with envelope start 0x0E6 plays samples 0x0E6, 0x0E7 and 0x0E8 in its first
+DAC cycle. Word 0x1C is read in ``E`` and word 0x1D in ``E + 1``, and position
+3 is late.
+
+The late path (RAM access, one sample multiplexer and the 16 x 16 multiply
+with its rounding constant) is the longest in the channel. It fits the
+stage budget of a multiply and an add, and every other stage is lighter.
+
+A chip select is asserted for a new pulse's first word, for a queued word
+and for the host. The only read that can go unused is the one in ``E - 1``
+for the cut pulse's plan ``E``, when the new pulse starts before the sample
+that needed it. This happens only at a cut, which is reported.
+
+The pick stage finds a plan's words among the RAM output and two hold
+registers with their addresses, newest first. Three words are enough: the
+new pulse's first word and the cut pulse's last two. Pulses on one channel
+must still start at least four cycles apart, because a pulse whose first plan
+spans two words keeps the port busy in ``E + 1`` and its queued word in
+``E + 2``. A pulse that starts sooner is dropped and reported like a cut.
+
+Scale and hold
+~~~~~~~~~~~~~~
+
+The gain product of a pulse is registered in ``E + 1`` from the held
+amplitude. The pick stage takes the running pulse's gain from
+``play_gain_reg``, and the scale stage takes a new pulse's gain from there
+one cycle later, so no multiply sits behind the plan in the event cycle.
+Multiplier operands are zero for positions without a sample.
+
+In ``E + 3`` each position without a sample repeats the last ``w``, from
+earlier in the cycle or from ``held_reg``, and the channel forms
+``x = sat16(O + w)`` with the offset of that cycle, which is ``C - 5`` for DAC
+cycle ``C``. The filter gets the four ``x`` (``x_next``), the saturation flag
+(``x_sat_next``) and the four ``w`` after the hold rule (``w_next``, 17 bits
+each). A disabled filter delays ``w`` and adds the offset of ``C - 1`` in its
+last stage, exactly as the DAC stage of release 1.0 did, so the bus does not
+change when the filter is off. An enabled filter works on ``x``.
+
+Busy and settling
+~~~~~~~~~~~~~~~~~
+
+``busy[c]`` is registered on ``clk`` and covers the pulse pipeline alone: the
+playing pulse, queued reads, the three channel stages after the plan and four
+more cycles for the samples in the filter's stages. It is high from
+``E + 1`` up to and including the DAC cycle of the pulse's last plan, the
+same cycles as without a filter, because it feeds DRAINED and the commit
+drain. ``filter_settling[c]`` is the filter's
+``settled`` inverted and registered on ``clk``. The top ORs it into the flux
+lane's busy for the power manager, so the lane clock runs while a tail
+settles, but DRAINED and a commit that leaves the filter alone never wait
+for it.
+
+The held ``w`` and the pulse state are cleared by ``core_rst_n``. The filter
+sets the bus in either reset and at a load. ``sat_pulse[c]`` comes from the
+filter and is high with every DAC word of the channel that has a saturated
+sample, held ones included. ``cut_pulse`` and ``cut_channel`` behave as in
+tone synthesis. Host read data comes two cycles after the request, and the
+host path is reset by ``rst_n`` alone, because the envelopes stay open to the
+host through a core reset.
 
 Readout
 -------
