@@ -552,7 +552,8 @@ it. Random seeds are fixed.
      - ``flux_filter: raw_coefficients``
    * - The disabled path with the live offset, and disabling in a tail
      - ``flux_filter: disabled_path``
-   * - Loads inside a tail, at rest and with a moved offset
+   * - Loads inside a tail and at rest, with the offset moved before the
+       load and in the load cycle
      - ``flux_filter: load_mid_stream_and_at_rest``
    * - Core reset and block reset in a tail, with the words of the first
        cycles after each

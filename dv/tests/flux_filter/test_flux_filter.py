@@ -255,8 +255,8 @@ class Bench:
             want_sat, check_sat = False, False
             want_settled = 1
         elif prev.load and prev.enable:
-            # The bench keeps x_next flat in a load cycle
-            loaded = prev.x[0]
+            # The history takes the word in flight, flat here as on a drained channel
+            loaded = x[0]
             self.reload(prev.config, loaded)
             self.hold = (t + 3, [self.model.settled_value(loaded)] * 4)
             want, check_sat = self.hold[1], False
@@ -501,6 +501,9 @@ async def disabled_path(dut):
         for _ in range(100):
             bench.offset = rng.randint(-20000, 20000) if rng.random() < 0.1 else bench.offset
             await bench.run(1)
+
+        # Words in flight at a load are equal, as on a drained channel
+        await bench.run(LEAD + 1)
     bench.finish()
 
 
@@ -518,11 +521,14 @@ async def load_mid_stream_and_at_rest(dut):
         if index % 3 == 2:
             assert await bench.run_until_settled(3000), "the model did not settle"
             await bench.run(3)
-        # The offset moves before the words in flight, so every reading of the load agrees
-        if index % 2:
+        # An offset moved ahead of the load is filtered as a step, and one moved with
+        # the load reaches x five cycles later.
+        if index % 4 == 1:
             bench.offset = rng.randint(-4000, 4000)
         bench.queue_flat(LEAD + 2, bench.level)
         await bench.run(LEAD + 1)
+        if index % 4 == 3:
+            bench.offset = rng.randint(-4000, 4000)
         sections = short_sections(rng) if index % 3 == 1 else bench.config.sections
         bench.set_config(Config(random_taps(rng), sections))
         await bench.run(12)
