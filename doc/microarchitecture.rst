@@ -194,12 +194,17 @@ Calibration bank
        ``flux_scale[16*16-1:0]``, ``flux_offset[16*16-1:0]``,
        ``disc_cos[16*16-1:0]``, ``disc_sin[16*16-1:0]``,
        ``disc_thr[16*32-1:0]``
+   * - Flux filters
+     - in ``filter_settling[16]``; out ``filter_enable[16]``,
+       ``filter_taps[16*8*16]``, ``filter_on[16*4]``,
+       ``filter_coef_a[16*4*8*32]``, ``filter_coef_b[16*4*4*25]``,
+       ``filter_load[16]``
 
-A commit starts when ``commit_pending`` and ``timeline_drained`` are high and
+A commit starts when ``commit_pending`` and ``timeline_drained`` are high,
 either the core is not running or issue is stalled at a shot boundary
-(``issue_at_shot``). ``timeline_drained`` is ``timeline_empty``, no
-``lane_busy``, not ``results_busy``, and issue either idle or stalled at a
-shot boundary.
+(``issue_at_shot``), and the filter registers do not hold it (below).
+``timeline_drained`` is ``timeline_empty``, no ``lane_busy``, not
+``results_busy``, and issue either idle or stalled at a shot boundary.
 
 If the start condition holds in cycle ``S``, ``copy_busy`` is high from
 ``S + 1`` to ``S + 257``. The registers are copied at the end of ``S + 1``.
@@ -213,6 +218,64 @@ opcode-table read two cycles after. Shadow writes and opcode-table reads that
 arrive while ``copy_busy`` is high are performed, and acknowledged, after the
 copy. The active opcode table is written only under ``copy_busy``, and issue
 must not raise ``op_rd_en`` then.
+
+Flux filter registers
+~~~~~~~~~~~~~~~~~~~~~
+
+``rqc_calib_filter`` holds the filter rows of the calibration window, one
+``rqc_calib_filter_channel`` per channel and the derivation unit
+``rqc_calib_derive``. A channel keeps its enable, its eight taps and, per
+section, the pole and gain and a derived store with ``A_2`` to ``A_8`` and
+``B_1`` to ``B_4``, in a shadow and an active copy. ``A_1`` is not stored,
+because it is only the clamped pole shifted left by eight, so the active
+side forms it from the active pole. The active copy drives the flux unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Layout
+   * - ``filter_enable``
+     - channel ``c`` at bit ``c``
+   * - ``filter_taps``
+     - ``H_j`` of channel ``c`` at ``[(8c + j) * 16 +: 16]``
+   * - ``filter_on``
+     - section ``k`` of channel ``c`` at bit ``4c + k``, high when its
+       active gain is nonzero (combinational)
+   * - ``filter_coef_a``
+     - ``A_m`` at ``[((4c + k) * 8 + m - 1) * 32 +: 32]``; ``A_1`` is
+       combinational from the active pole
+   * - ``filter_coef_b``
+     - ``B_m`` at ``[((4c + k) * 4 + m - 1) * 25 +: 25]``
+   * - ``filter_load``
+     - one-cycle pulse in ``S + 2`` for every channel dirty at the start
+
+A SECTION write merges its strobed bytes into the shadow pole and gain once,
+and the same merged value goes to the register and to the derivation, which
+starts in the next cycle. The derivation has one 33 x 25 signed multiplier and
+one rounding adder, and it runs eleven steps, one product a cycle, in the
+order ``B_1``, ``A_2``, ``B_2``, ``A_3``, ``B_3``, ``A_4``, ``B_4``, ``A_5``,
+``A_6``, ``A_7``, ``A_8``. Each gain step uses the ``A`` that the operand
+register holds at that moment, so no coefficient is read back from the store.
+The product is exact, and the rounding constant is ``2^23`` for a pole step
+and ``2^22`` for a gain step. A pole of ``exp(-1/2880)`` (2 us), for
+example, is ``P = 0xFFE940`` and gives ``A_1 = 0xFFE94000`` and
+``A_2 = 0xFFD28206``.
+
+While the derivation runs (``deriving``), shadow and opcode-table writes are
+held like writes during a copy, and reads go ahead. The commit start is held
+by ``commit_hold``, which is the OR of ``deriving``, a SECTION write performed
+in that cycle, and a channel that is both dirty and settling. A write
+performed in ``S`` is part of the copy, so its channel counts as dirty for the
+settle check and for the load, although the dirty bits clear in ``S``.
+
+A filter write to channel ``c`` sets ``dirty[c]`` (FILTER_DIRTY). In the
+start cycle the dirty bits, with the writes of that cycle, move into a load
+register and clear, and in ``S + 2`` they leave as ``filter_load``, the cycle
+in which the active settings copied at the end of ``S + 1`` are first seen.
+The flux unit ignores the pulse on a channel whose filter is disabled.
+FILTER_SETTLING reads ``filter_settling`` as it is in the cycle the read goes
+ahead.
 
 Classical pipeline
 ------------------
@@ -1381,6 +1444,15 @@ inputs, so a request opens the gate in its own cycle. ``lane_en[24]`` is that
 enable without ``test_mode``, and goes to the lanes for chip-select and
 operand gating.
 
+At the top, the power manager's ``lane_busy`` input is the units' own busy
+vector with the flux unit's ``filter_settling`` ORed into the flux lanes, so
+a lane whose filter has not settled keeps its clock and ACTIVITY counts those
+cycles. The host port's ``lane_busy``, and with it DRAINED and
+``timeline_drained``, takes the units' vector alone, so a settling tail holds
+off no drain. The load pulse in ``S + 2`` needs no enable of its own,
+because ``copy_busy`` keeps every flux lane open from ``S + 1`` to
+``S + 257``.
+
 .. list-table::
    :header-rows: 1
 
@@ -1521,6 +1593,22 @@ still gets that second edge. The macro then sees no clock between accesses.
      - 3,072
      - the copy strobe of the commit's first cycle, or ``rst_n`` low
    * - Calibration bank
+     - filter shadow copy, one gate per channel
+     - enable, taps, poles and gains, derived store
+     - 1,585 each
+     - a host write to the channel's filter rows, the derivation of one of
+       its sections, or ``rst_n`` low
+   * - Calibration bank
+     - filter active copy, one gate per channel
+     - the same registers
+     - 1,585 each
+     - the copy strobe of the commit's first cycle, or ``rst_n`` low
+   * - Calibration bank
+     - derivation operands
+     - clamped pole, gain and the running ``A``
+     - 72
+     - a SECTION write, or a derivation running
+   * - Calibration bank
      - table holding register
      - the merged entry
      - 256
@@ -1642,8 +1730,9 @@ What stays on ``clk``
        take back much of what it saves
    * - Calibration bank
      - the copy sequencer, version, access state, read beat and the two
-       delayed RAM selects
-     - control state, 43 bits in all
+       delayed RAM selects, and for the filters the dirty bits, the load
+       register and pulse and the derivation's step, target and busy flag
+     - control state, 102 bits in all
    * - Classical pipeline
      - core state, PC, ID PC, valid bits, bundle count, halt PC and cause,
        error pulses (about 75 bits)
