@@ -351,8 +351,13 @@ module rqc_flux_filter #(
   // Sections
 
   reg ran_input_reg;
+  localparam integer IN_GROUP_W = 2 * INJECT_W + POSITIONS * BD_W;
+  localparam integer STATE_GROUP_W = STATE_W + HIGH_W + LOW_W + 2 + POSITIONS * TERM_OUT_W;
+
   wire [SECTIONS*POSITIONS*TERM_OUT_W-1:0] section_terms;
-  wire [SECTIONS-1:0] section_quiet;
+  wire [SECTIONS*STATE_W-1:0] section_states;
+  wire [SECTIONS-1:0] section_nonzero;
+  reg [SECTIONS-1:0] section_quiet;
 
   genvar section;
   generate
@@ -400,8 +405,6 @@ module rqc_flux_filter #(
           bd_now[p*BD_W+:BD_W] = $unsigned(bd_sum);
         end
       end
-
-      localparam integer IN_GROUP_W = 2 * INJECT_W + POSITIONS * BD_W;
 
       wire [IN_GROUP_W-1:0] in_group_next =
           (reset_any || load_now || !active[section]) ? {IN_GROUP_W{1'b0}} :
@@ -473,8 +476,6 @@ module rqc_flux_filter #(
         end
       end
 
-      localparam integer STATE_GROUP_W = STATE_W + HIGH_W + LOW_W + 2 + POSITIONS * TERM_OUT_W;
-
       wire [STATE_GROUP_W-1:0] state_group_next =
           (reset_any || load_now || !active[section]) ? {STATE_GROUP_W{1'b0}} :
           {snap ? {STATE_W{1'b0}} : state_sum, high_now, low_now, state_reg[STATE_W-1],
@@ -497,7 +498,8 @@ module rqc_flux_filter #(
 
       assign section_terms[section*POSITIONS*TERM_OUT_W+:POSITIONS*TERM_OUT_W] =
           active[section] ? term_reg : {POSITIONS * TERM_OUT_W{1'b0}};
-      assign section_quiet[section] = !active[section] || (!(|state_reg) && !nonzero_reg);
+      assign section_states[section*STATE_W+:STATE_W] = state_reg;
+      assign section_nonzero[section] = nonzero_reg;
     end
   endgenerate
 
@@ -656,6 +658,15 @@ module rqc_flux_filter #(
   end
 
   // Settled flag
+  integer quiet_section;
+
+  always @(*) begin
+    for (quiet_section = 0; quiet_section < SECTIONS; quiet_section = quiet_section + 1) begin
+      section_quiet[quiet_section] = !active[quiet_section] ||
+          ((section_states[quiet_section*STATE_W+:STATE_W] == {STATE_W{1'b0}}) &&
+           !section_nonzero[quiet_section]);
+    end
+  end
 
   // The flag refers to the word on the bus: in cycle C the flags of x of DAC
   // cycles C - 2 to C sit in stages 5 to 3, and L[C] and L[C - 1] in the
