@@ -130,3 +130,15 @@ ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_SIM_OPTIONS := -nospecify
 GATE_MACRO_MODELS = $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(MACRO_MODELS))
+
+# One module of a file list synthesized alone, for example
+# make synth-module MODULE=rqc_flux_filter MODULE_LIST=rtl/rqc_flux.f
+.PHONY: synth-module
+
+synth-module:
+	@rm -rf $(BUILD)/syn/$(MODULE) $(BUILD)/syn/$(MODULE).log
+	@mkdir -p $(BUILD)/syn
+	@echo "synth $(MODULE) from $(MODULE_LIST)"
+	@$(call synth_run,$(MODULE),$(MODULE_LIST),$(SYNTH_PARAMS),$(BUILD)/syn/$(MODULE),,) \
+	  > $(BUILD)/syn/$(MODULE).log 2>&1 || { tail -20 $(BUILD)/syn/$(MODULE).log; exit 1; }
+	@python3 tools/report.py synth $(BUILD)/syn $(MODULE)
