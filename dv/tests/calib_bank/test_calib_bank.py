@@ -120,6 +120,7 @@ class Bench:
         dut.core_running.value = 0
         dut.issue_at_shot.value = 0
         dut.timeline_drained.value = 1
+        dut.filter_settling.value = 0
         dut.op_rd_en.value = 0
         dut.op_rd_addr.value = 0
         self.clear_pending = False
@@ -268,8 +269,8 @@ async def shadow_stays_out_of_active_until_commit(dut):
         for offset in sorted(FIELD_MASKS):
             await bench.check_read(CAL_ACTIVE + offset)
     # Reserved offsets read zero and ignore writes
-    await bench.write(CAL_SHADOW + 0x200, MASK64)
-    assert (await bench.access(CAL_SHADOW + 0x200))[0] == 0
+    await bench.write(CAL_SHADOW + 0x7F8, MASK64)
+    assert (await bench.access(CAL_SHADOW + 0x7F8))[0] == 0
     await bench.write(CAL_ACTIVE + 0x8, MASK64)
     await bench.check_read(CAL_ACTIVE + 0x8)
 
