@@ -254,6 +254,11 @@ reason.
   synthesis and the netlist runs only with the pin low.
 - On a heavily loaded machine the commit cover proof can reach its
   ten-minute limit, because the proof tool's limit is wall time.
+- The flux filter loads its history from the word presented in the load
+  cycle instead of the word in flight, so when a commit moves the offset of
+  a dirty enabled channel the bus shows the new offset's settled value from
+  `S + 3` and never filters that step
+  (`flux_filter: load_mid_stream_and_at_rest`).
 - CI time: `bash .ci/run` on a clean clone with an empty HOME passed in 21
   minutes on eight cores with nothing else running (116 CPU-minutes), and in
   58 minutes pinned to two cores with two job slots (115 CPU-minutes), under
