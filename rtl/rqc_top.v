@@ -10,12 +10,14 @@
 `include "rqc_defs.vh"
 
 module rqc_top #(
-    parameter AXI_ID_WIDTH  = 4,
-    parameter XY_LINES      = `RQC_NUM_XY_LINES,
-    parameter XY_TONES      = `RQC_XY_TONES,
-    parameter RO_TONES      = `RQC_RO_TONES,
-    parameter FLUX_CHANNELS = `RQC_NUM_FLUX,
-    parameter QUEUE_DEPTH   = `RQC_QUEUE_DEPTH
+    parameter AXI_ID_WIDTH    = 4,
+    parameter XY_LINES        = `RQC_NUM_XY_LINES,
+    parameter XY_TONES        = `RQC_XY_TONES,
+    parameter RO_TONES        = `RQC_RO_TONES,
+    parameter FLUX_CHANNELS   = `RQC_NUM_FLUX,
+    parameter FILTER_TAPS     = `RQC_FILTER_TAPS,
+    parameter FILTER_SECTIONS = `RQC_FILTER_SECTIONS,
+    parameter QUEUE_DEPTH     = `RQC_QUEUE_DEPTH
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -85,179 +87,194 @@ module rqc_top #(
   end
 
   // Control and status
-  wire                                   core_rst_n;
-  wire                                   run_pulse;
-  wire                                   stop_pulse;
-  wire [           `RQC_PROG_ADDR_W-1:0] start_pc;
-  wire                                   commit_pending;
-  wire                                   sync_arm;
-  wire [                `RQC_TIME_W-1:0] epoch;
-  wire                                   gate_force;
-  wire [                            5:0] record_reserve;
-  wire                                   drained;
-  wire                                   late_clear;
-  wire [                            1:0] core_state;
-  wire [           `RQC_PROG_ADDR_W-1:0] halt_pc;
-  wire [                            3:0] halt_cause;
-  wire                                   core_running;
-  wire                                   timeline_drained;
+  wire                                                            core_rst_n;
+  wire                                                            run_pulse;
+  wire                                                            stop_pulse;
+  wire [                                    `RQC_PROG_ADDR_W-1:0] start_pc;
+  wire                                                            commit_pending;
+  wire                                                            sync_arm;
+  wire [                                         `RQC_TIME_W-1:0] epoch;
+  wire                                                            gate_force;
+  wire [                                                     5:0] record_reserve;
+  wire                                                            drained;
+  wire                                                            late_clear;
+  wire [                                                     1:0] core_state;
+  wire [                                    `RQC_PROG_ADDR_W-1:0] halt_pc;
+  wire [                                                     3:0] halt_cause;
+  wire                                                            core_running;
+  wire                                                            timeline_drained;
 
   // Program and scratchpad
-  wire                                   prog_rd_en;
-  wire [           `RQC_PROG_ADDR_W-1:0] prog_rd_addr;
-  wire [                           31:0] prog_rd_data;
-  wire                                   spad_req;
-  wire                                   spad_we;
-  wire [           `RQC_SPAD_ADDR_W-1:0] spad_addr;
-  wire [                           31:0] spad_wdata;
-  wire [                           31:0] spad_rdata;
+  wire                                                            prog_rd_en;
+  wire [                                    `RQC_PROG_ADDR_W-1:0] prog_rd_addr;
+  wire [                                                    31:0] prog_rd_data;
+  wire                                                            spad_req;
+  wire                                                            spad_we;
+  wire [                                    `RQC_SPAD_ADDR_W-1:0] spad_addr;
+  wire [                                                    31:0] spad_wdata;
+  wire [                                                    31:0] spad_rdata;
 
   // Register bus
-  wire                                   rb_cal_req;
-  wire                                   rb_res_req;
-  wire                                   rb_tl_req;
-  wire                                   rb_pwr_req;
-  wire                                   rb_we;
-  wire [            `RQC_AXI_ADDR_W-1:0] rb_addr;
-  wire [                           63:0] rb_wdata;
-  wire [                            7:0] rb_wstrb;
-  wire                                   rb_cal_ack;
-  wire [                           63:0] rb_cal_rdata;
-  wire                                   rb_res_ack;
-  wire [                           63:0] rb_res_rdata;
-  wire                                   rb_tl_ack;
-  wire [                           63:0] rb_tl_rdata;
-  wire                                   rb_pwr_ack;
-  wire [                           63:0] rb_pwr_rdata;
+  wire                                                            rb_cal_req;
+  wire                                                            rb_res_req;
+  wire                                                            rb_tl_req;
+  wire                                                            rb_pwr_req;
+  wire                                                            rb_we;
+  wire [                                     `RQC_AXI_ADDR_W-1:0] rb_addr;
+  wire [                                                    63:0] rb_wdata;
+  wire [                                                     7:0] rb_wstrb;
+  wire                                                            rb_cal_ack;
+  wire [                                                    63:0] rb_cal_rdata;
+  wire                                                            rb_res_ack;
+  wire [                                                    63:0] rb_res_rdata;
+  wire                                                            rb_tl_ack;
+  wire [                                                    63:0] rb_tl_rdata;
+  wire                                                            rb_pwr_ack;
+  wire [                                                    63:0] rb_pwr_rdata;
 
   // Lane memory bus
-  wire                                   lmem_req;
-  wire                                   lmem_we;
-  wire [            `RQC_LMEM_SEL_W-1:0] lmem_sel;
-  wire [           `RQC_LMEM_ADDR_W-1:0] lmem_addr;
-  wire [           `RQC_LMEM_DATA_W-1:0] lmem_wdata;
-  wire [         6*`RQC_LMEM_DATA_W-1:0] lmem_rdata_tone;
-  wire [           `RQC_LMEM_DATA_W-1:0] lmem_rdata_flux;
-  wire [           `RQC_LMEM_DATA_W-1:0] lmem_rdata_readout;
+  wire                                                            lmem_req;
+  wire                                                            lmem_we;
+  wire [                                     `RQC_LMEM_SEL_W-1:0] lmem_sel;
+  wire [                                    `RQC_LMEM_ADDR_W-1:0] lmem_addr;
+  wire [                                    `RQC_LMEM_DATA_W-1:0] lmem_wdata;
+  wire [                                  6*`RQC_LMEM_DATA_W-1:0] lmem_rdata_tone;
+  wire [                                    `RQC_LMEM_DATA_W-1:0] lmem_rdata_flux;
+  wire [                                    `RQC_LMEM_DATA_W-1:0] lmem_rdata_readout;
 
   // Calibration
-  wire                                   copy_busy;
-  wire                                   commit_done_pulse;
-  wire [             `RQC_VERSION_W-1:0] version;
-  wire                                   op_rd_en;
-  wire [                            7:0] op_rd_addr;
-  wire [            `RQC_OP_ENTRY_W-1:0] op_rd_data;
-  wire [          `RQC_NUM_TONES*32-1:0] tone_freq;
-  wire [          `RQC_NUM_TONES*16-1:0] tone_amp;
-  wire [           `RQC_NUM_FLUX*16-1:0] flux_scale;
-  wire [           `RQC_NUM_FLUX*16-1:0] flux_offset;
-  wire [         `RQC_NUM_QUBITS*16-1:0] disc_cos;
-  wire [         `RQC_NUM_QUBITS*16-1:0] disc_sin;
-  wire [         `RQC_NUM_QUBITS*32-1:0] disc_thr;
+  wire                                                            copy_busy;
+  wire                                                            commit_done_pulse;
+  wire [                                      `RQC_VERSION_W-1:0] version;
+  wire                                                            op_rd_en;
+  wire [                                                     7:0] op_rd_addr;
+  wire [                                     `RQC_OP_ENTRY_W-1:0] op_rd_data;
+  wire [                                   `RQC_NUM_TONES*32-1:0] tone_freq;
+  wire [                                   `RQC_NUM_TONES*16-1:0] tone_amp;
+  wire [                                    `RQC_NUM_FLUX*16-1:0] flux_scale;
+  wire [                                    `RQC_NUM_FLUX*16-1:0] flux_offset;
+  wire [                                  `RQC_NUM_QUBITS*16-1:0] disc_cos;
+  wire [                                  `RQC_NUM_QUBITS*16-1:0] disc_sin;
+  wire [                                  `RQC_NUM_QUBITS*32-1:0] disc_thr;
+  wire [                                       `RQC_NUM_FLUX-1:0] filter_enable;
+  wire [                   `RQC_NUM_FLUX*`RQC_FILTER_TAPS*16-1:0] filter_taps;
+  wire [                  `RQC_NUM_FLUX*`RQC_FILTER_SECTIONS-1:0] filter_on;
+  wire [`RQC_NUM_FLUX*`RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a;
+  wire [`RQC_NUM_FLUX*`RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b;
+  wire [                                       `RQC_NUM_FLUX-1:0] filter_load;
+  wire [                                       `RQC_NUM_FLUX-1:0] filter_settling;
 
   // Issue
-  wire                                   qi_valid;
-  wire [                            2:0] qi_kind;
-  wire [                           31:0] qi_data;
-  wire                                   qi_ready;
-  wire                                   issue_idle;
-  wire                                   issue_at_shot;
-  wire [ `RQC_NUM_QUBITS*`RQC_SEQ_W-1:0] issued_count;
-  wire [                `RQC_TIME_W-1:0] cursor_start;
-  wire [                           63:0] rebase;
-  wire [                            1:0] credit_take;
-  wire [             `RQC_NUM_LANES-1:0] q_valid;
-  wire [`RQC_NUM_LANES*`RQC_ENTRY_W-1:0] q_entry;
-  wire [             `RQC_NUM_LANES-1:0] q_ready;
+  wire                                                            qi_valid;
+  wire [                                                     2:0] qi_kind;
+  wire [                                                    31:0] qi_data;
+  wire                                                            qi_ready;
+  wire                                                            issue_idle;
+  wire                                                            issue_at_shot;
+  wire [                          `RQC_NUM_QUBITS*`RQC_SEQ_W-1:0] issued_count;
+  wire [                                         `RQC_TIME_W-1:0] cursor_start;
+  wire [                                                    63:0] rebase;
+  wire [                                                     1:0] credit_take;
+  wire [                                      `RQC_NUM_LANES-1:0] q_valid;
+  wire [                         `RQC_NUM_LANES*`RQC_ENTRY_W-1:0] q_entry;
+  wire [                                      `RQC_NUM_LANES-1:0] q_ready;
 
   // Timeline
-  wire [                `RQC_TIME_W-1:0] timebase;
-  wire                                   sync_clear_pulse;
-  wire                                   sync_done_pulse;
-  wire                                   timeline_empty;
-  wire [                           52:0] late_info;
-  wire [             `RQC_NUM_LANES-1:0] lane_wake;
-  wire [             `RQC_NUM_LANES-1:0] lane_start;
-  wire [             `RQC_NUM_TONES-1:0] tone_pulse_valid;
-  wire [           `RQC_NUM_TONES*2-1:0] tone_pulse_pos;
-  wire [          `RQC_NUM_TONES*11-1:0] tone_pulse_start;
-  wire [          `RQC_NUM_TONES*12-1:0] tone_pulse_len;
-  wire [          `RQC_NUM_TONES*16-1:0] tone_pulse_amp;
-  wire [          `RQC_NUM_TONES*12-1:0] tone_pulse_flat;
-  wire [             `RQC_NUM_TONES-1:0] tone_phase_valid;
-  wire [          `RQC_NUM_TONES*64-1:0] tone_phase_inc;
-  wire [              `RQC_NUM_FLUX-1:0] flux_pulse_valid;
-  wire [            `RQC_NUM_FLUX*2-1:0] flux_pulse_pos;
-  wire [           `RQC_NUM_FLUX*11-1:0] flux_pulse_start;
-  wire [           `RQC_NUM_FLUX*12-1:0] flux_pulse_len;
-  wire [           `RQC_NUM_FLUX*16-1:0] flux_pulse_amp;
-  wire [           `RQC_NUM_FLUX*12-1:0] flux_pulse_flat;
-  wire [            `RQC_NUM_QUBITS-1:0] win_valid;
-  wire [          `RQC_NUM_QUBITS*2-1:0] win_pos;
-  wire [         `RQC_NUM_QUBITS*12-1:0] win_len;
-  wire [         `RQC_NUM_QUBITS*10-1:0] win_wstart;
-  wire [            `RQC_NUM_QUBITS-1:0] win_late;
-  wire [            `RQC_NUM_QUBITS-1:0] win_gap;
-  wire [            `RQC_NUM_QUBITS-1:0] win_first;
-  wire [          `RQC_NUM_QUBITS*8-1:0] win_mask;
-  wire [            `RQC_NUM_QUBITS-1:0] win_credit;
-  wire [            `RQC_NUM_QUBITS-1:0] win_shot;
-  wire [`RQC_NUM_QUBITS*`RQC_TIME_W-1:0] win_time;
-  wire [         `RQC_NUM_QUBITS*11-1:0] win_delay;
-  wire [         `RQC_NUM_ACQ_LINES-1:0] marker_valid;
+  wire [                                         `RQC_TIME_W-1:0] timebase;
+  wire                                                            sync_clear_pulse;
+  wire                                                            sync_done_pulse;
+  wire                                                            timeline_empty;
+  wire [                                                    52:0] late_info;
+  wire [                                      `RQC_NUM_LANES-1:0] lane_wake;
+  wire [                                      `RQC_NUM_LANES-1:0] lane_start;
+  wire [                                      `RQC_NUM_TONES-1:0] tone_pulse_valid;
+  wire [                                    `RQC_NUM_TONES*2-1:0] tone_pulse_pos;
+  wire [                                   `RQC_NUM_TONES*11-1:0] tone_pulse_start;
+  wire [                                   `RQC_NUM_TONES*12-1:0] tone_pulse_len;
+  wire [                                   `RQC_NUM_TONES*16-1:0] tone_pulse_amp;
+  wire [                                   `RQC_NUM_TONES*12-1:0] tone_pulse_flat;
+  wire [                                      `RQC_NUM_TONES-1:0] tone_phase_valid;
+  wire [                                   `RQC_NUM_TONES*64-1:0] tone_phase_inc;
+  wire [                                       `RQC_NUM_FLUX-1:0] flux_pulse_valid;
+  wire [                                     `RQC_NUM_FLUX*2-1:0] flux_pulse_pos;
+  wire [                                    `RQC_NUM_FLUX*11-1:0] flux_pulse_start;
+  wire [                                    `RQC_NUM_FLUX*12-1:0] flux_pulse_len;
+  wire [                                    `RQC_NUM_FLUX*16-1:0] flux_pulse_amp;
+  wire [                                    `RQC_NUM_FLUX*12-1:0] flux_pulse_flat;
+  wire [                                     `RQC_NUM_QUBITS-1:0] win_valid;
+  wire [                                   `RQC_NUM_QUBITS*2-1:0] win_pos;
+  wire [                                  `RQC_NUM_QUBITS*12-1:0] win_len;
+  wire [                                  `RQC_NUM_QUBITS*10-1:0] win_wstart;
+  wire [                                     `RQC_NUM_QUBITS-1:0] win_late;
+  wire [                                     `RQC_NUM_QUBITS-1:0] win_gap;
+  wire [                                     `RQC_NUM_QUBITS-1:0] win_first;
+  wire [                                   `RQC_NUM_QUBITS*8-1:0] win_mask;
+  wire [                                     `RQC_NUM_QUBITS-1:0] win_credit;
+  wire [                                     `RQC_NUM_QUBITS-1:0] win_shot;
+  wire [                         `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] win_time;
+  wire [                                  `RQC_NUM_QUBITS*11-1:0] win_delay;
+  wire [                                  `RQC_NUM_ACQ_LINES-1:0] marker_valid;
 
   // Lanes
-  wire [             `RQC_NUM_LANES-1:0] lane_clk;
-  wire [             `RQC_NUM_LANES-1:0] lane_busy;
-  wire [           READOUT_TONES*32-1:0] ro_acc;
-  wire [                            5:0] tone_cut_pulse;
-  wire [                        6*5-1:0] tone_cut_tone;
-  wire [                            5:0] tone_sat_pulse;
-  wire                                   flux_cut_pulse;
-  wire [                            3:0] flux_cut_channel;
-  wire [              `RQC_NUM_FLUX-1:0] flux_sat_pulse;
-  wire [           FLUX_CHANNELS*64-1:0] flux_dac_data;
-  wire [              FLUX_CHANNELS-1:0] flux_busy;
-  wire [              FLUX_CHANNELS-1:0] flux_sat;
+  wire [                                      `RQC_NUM_LANES-1:0] lane_clk;
+  wire [                                      `RQC_NUM_LANES-1:0] lane_busy;
+  wire [                                    READOUT_TONES*32-1:0] ro_acc;
+  wire [                                                     5:0] tone_cut_pulse;
+  wire [                                                 6*5-1:0] tone_cut_tone;
+  wire [                                                     5:0] tone_sat_pulse;
+  wire                                                            flux_cut_pulse;
+  wire [                                                     3:0] flux_cut_channel;
+  wire [                                       `RQC_NUM_FLUX-1:0] flux_sat_pulse;
+  wire [                                    FLUX_CHANNELS*64-1:0] flux_dac_data;
+  wire [                                       FLUX_CHANNELS-1:0] flux_busy;
+  wire [                                       FLUX_CHANNELS-1:0] flux_sat;
+  wire [                                       FLUX_CHANNELS-1:0] flux_settling;
+  wire [                                      `RQC_NUM_LANES-1:0] power_busy;
 
   // Results
-  wire [            `RQC_NUM_QUBITS-1:0] res_valid;
-  wire [            `RQC_NUM_QUBITS-1:0] res_bit;
-  wire [            `RQC_NUM_QUBITS-1:0] res_late;
-  wire [            `RQC_NUM_QUBITS-1:0] res_gap;
-  wire [         `RQC_NUM_QUBITS*32-1:0] res_i;
-  wire [         `RQC_NUM_QUBITS*32-1:0] res_q;
-  wire [`RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time;
-  wire [            `RQC_NUM_QUBITS-1:0] res_record;
-  wire [            `RQC_NUM_QUBITS-1:0] res_record_gap;
-  wire [          `RQC_NUM_QUBITS*8-1:0] res_mask;
-  wire [            `RQC_NUM_QUBITS-1:0] res_credit;
-  wire [            `RQC_NUM_QUBITS-1:0] res_shot;
-  wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker;
-  wire [         `RQC_NUM_ACQ_LINES-1:0] res_marker_shot;
-  wire [         `RQC_NUM_QUBITS*16-1:0] result_reg;
-  wire [                            5:0] credits_free;
-  wire                                   results_busy;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_valid;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_bit;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_late;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_gap;
+  wire [                                  `RQC_NUM_QUBITS*32-1:0] res_i;
+  wire [                                  `RQC_NUM_QUBITS*32-1:0] res_q;
+  wire [                         `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_record;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_record_gap;
+  wire [                                   `RQC_NUM_QUBITS*8-1:0] res_mask;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_credit;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_shot;
+  wire [                                  `RQC_NUM_ACQ_LINES-1:0] res_marker;
+  wire [                                  `RQC_NUM_ACQ_LINES-1:0] res_marker_shot;
+  wire [                                  `RQC_NUM_QUBITS*16-1:0] result_reg;
+  wire [                                                     5:0] credits_free;
+  wire                                                            results_busy;
 
   // Events
-  wire [                 `RQC_ERR_W-1:0] err_set_classical;
-  wire [                 `RQC_ERR_W-1:0] err_set_issue;
-  wire [                 `RQC_ERR_W-1:0] err_set_timeline;
-  wire [                 `RQC_ERR_W-1:0] err_set_lanes;
-  wire [                 `RQC_ERR_W-1:0] err_set;
-  wire                                   err_info_issue_pulse;
-  wire [                           12:0] err_info_issue;
-  wire                                   err_info_timeline_pulse;
-  wire [                           12:0] err_info_timeline;
-  wire                                   err_info_pulse;
-  wire [                           12:0] err_info;
-  wire [                           21:0] sat_set;
+  wire [                                          `RQC_ERR_W-1:0] err_set_classical;
+  wire [                                          `RQC_ERR_W-1:0] err_set_issue;
+  wire [                                          `RQC_ERR_W-1:0] err_set_timeline;
+  wire [                                          `RQC_ERR_W-1:0] err_set_lanes;
+  wire [                                          `RQC_ERR_W-1:0] err_set;
+  wire                                                            err_info_issue_pulse;
+  wire [                                                    12:0] err_info_issue;
+  wire                                                            err_info_timeline_pulse;
+  wire [                                                    12:0] err_info_timeline;
+  wire                                                            err_info_pulse;
+  wire [                                                    12:0] err_info;
+  wire [                                                    21:0] sat_set;
 
   // Glue
   assign core_running = (core_state == `RQC_CORE_RUNNING);
   // Issue must be idle or holding a shot boundary, so no looked-up operation
   // can play under the new version.
   assign timeline_drained = timeline_empty & ~|lane_busy & ~results_busy & (issue_idle | issue_at_shot);
+
+  // A flux lane whose filter still settles keeps its clock, but only the
+  // power manager sees that, so a settling tail holds off no drain.
+  assign power_busy = lane_busy | {
+    {(`RQC_NUM_LANES - LANE_FLUX0 - `RQC_NUM_FLUX) {1'b0}}, filter_settling, {LANE_FLUX0{1'b0}}
+  };
 
   assign err_set_lanes[`RQC_ERR_CUT] = |tone_cut_pulse | flux_cut_pulse;
   assign err_set_lanes[`RQC_ERR_SAT] = |sat_set;
@@ -419,7 +436,14 @@ module rqc_top #(
       .flux_offset      (flux_offset),
       .disc_cos         (disc_cos),
       .disc_sin         (disc_sin),
-      .disc_thr         (disc_thr)
+      .disc_thr         (disc_thr),
+      .filter_settling  (filter_settling),
+      .filter_enable    (filter_enable),
+      .filter_taps      (filter_taps),
+      .filter_on        (filter_on),
+      .filter_coef_a    (filter_coef_a),
+      .filter_coef_b    (filter_coef_b),
+      .filter_load      (filter_load)
   );
 
   // Classical pipeline
@@ -635,9 +659,43 @@ module rqc_top #(
     end
   endgenerate
 
+  // Filter settings of the channels present, with the first FILTER_TAPS taps
+  // and FILTER_SECTIONS sections of each
+  wire [FLUX_CHANNELS*FILTER_TAPS*16-1:0] flux_filter_taps;
+  wire [FLUX_CHANNELS*FILTER_SECTIONS-1:0] flux_filter_on;
+  wire [FLUX_CHANNELS*FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] flux_filter_coef_a;
+  wire [FLUX_CHANNELS*FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] flux_filter_coef_b;
+
+  genvar channel;
+  genvar part;
+  generate
+    for (channel = 0; channel < FLUX_CHANNELS; channel = channel + 1) begin : g_filter
+      localparam TAP0 = channel * `RQC_FILTER_TAPS;
+      localparam SECTION0 = channel * `RQC_FILTER_SECTIONS;
+      localparam USED_TAP0 = channel * FILTER_TAPS;
+      localparam USED_SECTION0 = channel * FILTER_SECTIONS;
+      localparam A_BITS = 8 * `RQC_FILTER_A_W;
+      localparam B_BITS = 4 * `RQC_FILTER_B_W;
+
+      for (part = 0; part < FILTER_TAPS; part = part + 1) begin : g_tap
+        assign flux_filter_taps[(USED_TAP0+part)*16+:16] = filter_taps[(TAP0+part)*16+:16];
+      end
+
+      for (part = 0; part < FILTER_SECTIONS; part = part + 1) begin : g_section
+        assign flux_filter_on[USED_SECTION0+part] = filter_on[SECTION0+part];
+        assign flux_filter_coef_a[(USED_SECTION0+part)*A_BITS+:A_BITS] =
+            filter_coef_a[(SECTION0+part)*A_BITS+:A_BITS];
+        assign flux_filter_coef_b[(USED_SECTION0+part)*B_BITS+:B_BITS] =
+            filter_coef_b[(SECTION0+part)*B_BITS+:B_BITS];
+      end
+    end
+  endgenerate
+
   // Flux
   rqc_flux #(
-      .CHANNELS(FLUX_CHANNELS)
+      .CHANNELS(FLUX_CHANNELS),
+      .TAPS    (FILTER_TAPS),
+      .SECTIONS(FILTER_SECTIONS)
   ) u_flux (
       .clk             (clk),
       .lane_clk        (lane_clk[LANE_FLUX0+:FLUX_CHANNELS]),
@@ -652,6 +710,12 @@ module rqc_top #(
       .flux_pulse_flat (flux_pulse_flat[FLUX_CHANNELS*12-1:0]),
       .flux_scale      (flux_scale[FLUX_CHANNELS*16-1:0]),
       .flux_offset     (flux_offset[FLUX_CHANNELS*16-1:0]),
+      .filter_enable   (filter_enable[FLUX_CHANNELS-1:0]),
+      .filter_taps     (flux_filter_taps),
+      .filter_on       (flux_filter_on),
+      .filter_coef_a   (flux_filter_coef_a),
+      .filter_coef_b   (flux_filter_coef_b),
+      .filter_load     (filter_load[FLUX_CHANNELS-1:0]),
       .lmem_req        (lmem_req),
       .lmem_we         (lmem_we),
       .lmem_sel        (lmem_sel),
@@ -662,13 +726,15 @@ module rqc_top #(
       .busy            (flux_busy),
       .cut_pulse       (flux_cut_pulse),
       .cut_channel     (flux_cut_channel),
-      .sat_pulse       (flux_sat)
+      .sat_pulse       (flux_sat),
+      .filter_settling (flux_settling)
   );
 
   // A reduced build drives zero from its absent channels
   assign dac_flux_data                        = flux_dac_data;
   assign lane_busy[LANE_FLUX0+:`RQC_NUM_FLUX] = flux_busy;
   assign flux_sat_pulse                       = flux_sat;
+  assign filter_settling                      = flux_settling;
 
   // Readout tones, the first RO_TONES of each feedline
   wire [         READOUT_TONES*32-1:0] readout_freq;
@@ -833,7 +899,7 @@ module rqc_top #(
       .gate_force  (gate_force),
       .copy_busy   (copy_busy),
       .lane_wake   (lane_wake),
-      .lane_busy   (lane_busy),
+      .lane_busy   (power_busy),
       .lane_start  (lane_start),
       .lmem_req    (lmem_req),
       .lmem_sel    (lmem_sel),
