@@ -93,7 +93,6 @@ module rqc_flux_filter #(
   wire reset_any = !rst_n || !core_rst_n;
   wire load_now = rst_n && enable && load;
   wire refill = core_reset || load_now;
-  wire [WORD_W-1:0] refill_word = core_reset ? {POSITIONS{offset}} : x_next;
   wire [SECTIONS-1:0] active = enable ? section_on : {SECTIONS{1'b0}};
 
   reg enable_seen_reg;
@@ -107,8 +106,25 @@ module rqc_flux_filter #(
   wire [SAMPLE_W-1:0] x_last = x_reg[WORD_W-1-:SAMPLE_W];
   wire next_flat = (x_next == {POSITIONS{x_next[SAMPLE_W-1:0]}});
   wire next_steady = (x_next == {POSITIONS{x_last}});
-  wire refill_flat = (refill_word == {POSITIONS{refill_word[SAMPLE_W-1:0]}});
+
   wire input_step = !next_steady || (x_sat_next != x_sat_reg);
+
+  // Matched delay of w
+  reg [POSITIONS*SCALED_W-1:0] w_reg;
+  reg [POSITIONS*SCALED_W-1:0] w_delay_reg[0:DELAY_DEPTH-1];
+  reg [SAMPLE_W-1:0] offset_seen_reg;
+
+  // Word in flight at a load
+  // The drained channel holds x = sat16(O + w) in every stage, with the
+  // offset of the cycles before the commit, which offset_seen_reg and w_reg
+  // still hold in the loading cycle. The input stage itself is held while the
+  // filter is disabled, so it cannot be used at an enabling commit.
+  wire [SCALED_W:0] load_level = {{2{offset_seen_reg[SAMPLE_W-1]}}, offset_seen_reg} +
+      {w_reg[SCALED_W-1], w_reg[SCALED_W-1:0]};
+  wire load_fits = (load_level[SCALED_W:SAMPLE_W-1] == {(SCALED_W - SAMPLE_W + 2) {load_level[SCALED_W]}});
+  wire [SAMPLE_W-1:0] load_sample = load_fits ? load_level[SAMPLE_W-1:0] :
+      (load_level[SCALED_W] ? DAC_MIN : DAC_MAX);
+  wire load_steady = (x_next == {POSITIONS{load_sample}});
 
   // Gate enables
   reg [ACT_DEPTH-1:0] act_reg;
@@ -235,19 +251,36 @@ module rqc_flux_filter #(
     if (!rst_n) begin
       input_group_next = {INPUT_GROUP_W{1'b0}};
       input_group_next[ACT_DEPTH+:2*FLAG_DEPTH] = {2 * FLAG_DEPTH{1'b1}};
-    end else if (refill) begin
+    end else if (core_reset) begin
       input_group_next = {
-        refill_word,
-        core_reset ? 1'b0 : x_sat_next,
-        {HISTORY{refill_word[SAMPLE_W-1:0]}},
+        {POSITIONS{offset}},
+        1'b0,
+        {HISTORY{offset}},
         {POSITIONS * DIFF_W{1'b0}},
         pair_now,
         fir_now,
         fir_reg,
         x_sat_delay_reg[1:0],
         x_sat_reg,
-        {FLAG_DEPTH{refill_flat}},
-        {FLAG_DEPTH{refill_flat}},
+        {2 * FLAG_DEPTH{1'b1}},
+        act_reg[ACT_DEPTH-2:0],
+        1'b1
+      };
+    end else if (load_now) begin
+      input_group_next = {
+        x_next,
+        x_sat_next,
+        {HISTORY{load_sample}},
+        {POSITIONS * DIFF_W{1'b0}},
+        pair_now,
+        fir_now,
+        fir_reg,
+        x_sat_delay_reg[1:0],
+        x_sat_reg,
+        {(FLAG_DEPTH - 1) {1'b1}},
+        next_flat,
+        {(FLAG_DEPTH - 1) {1'b1}},
+        load_steady,
         act_reg[ACT_DEPTH-2:0],
         1'b1
       };
@@ -299,9 +332,6 @@ module rqc_flux_filter #(
 
   // Matched delay of w for the disabled filter, behind the delay gate
 
-  reg [POSITIONS*SCALED_W-1:0] w_reg;
-  reg [POSITIONS*SCALED_W-1:0] w_delay_reg[0:DELAY_DEPTH-1];
-  reg [SAMPLE_W-1:0] offset_seen_reg;
 
   wire w_change = (w_next != w_reg) || (offset != offset_seen_reg);
   wire delay_clk;
@@ -553,7 +583,7 @@ module rqc_flux_filter #(
     end
   end
 
-  wire [SAMPLE_W-1:0] settle_x = core_reset ? offset : x_next[SAMPLE_W-1:0];
+  wire [SAMPLE_W-1:0] settle_x = core_reset ? offset : load_sample;
   wire [SAMPLE_W-1:0] settle_operand = (enable && refill) ? settle_x : {SAMPLE_W{1'b0}};
   wire signed [SETTLE_W-1:0] settle_tap_sum = $signed(
       {{(SETTLE_W - TAP_SUM_W) {tap_sum[TAP_SUM_W-1]}}, tap_sum}
@@ -619,7 +649,7 @@ module rqc_flux_filter #(
       end
     end else if (refill) begin
       dac_next  = {POSITIONS{settle_value}};
-      sat_next  = !core_reset && (!settle_fits || x_sat_next);
+      sat_next  = !core_reset && (!settle_fits || !load_fits);
       hold_next = HOLD_CYCLES;
     end else if (hold_reg == {HOLD_W{1'b0}}) begin
       dac_next = y_word;
@@ -674,7 +704,7 @@ module rqc_flux_filter #(
   reg settled_reg;
   wire settled_next =
       !rst_n || core_reset || !enable ? 1'b1 :
-      load_now ? refill_flat :
+      load_now ? 1'b1 :
       steady_reg[3] && steady_reg[4] && flat_reg[5] && (&section_quiet);
 
   always @(posedge lane_clk) begin
