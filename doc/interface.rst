@@ -1135,7 +1135,10 @@ bus shows the settled value ``sat16((D x + 2^13) >>> 14)`` under the new
 taps, so no stale sample or step reaches the DAC. During a core reset ``x``
 is ``O`` (``w`` is zero), so each flux bus shows the settled value of its
 active offset where release 1.0 showed the offset, with the same cycles (see
-Reset domains), and the filter leaves the reset settled. A block reset clears
+Reset domains), and the filter leaves the reset settled. The filter takes
+``x = O`` for every DAC cycle up to ``E + 5``, where ``E`` is the last cycle of
+the core reset, whatever the channel presented in the reset's first cycle, so
+the bus shows that settled value up to ``E + 4``. A block reset clears
 the calibration, so every filter is disabled and every flux bus is zero.
 
 At a commit the loading cycle is ``S + 2`` (see Shots and commits). The
