@@ -463,7 +463,7 @@ Flux
    * - Random pulses and flat tops with about half the channels filtered,
        every word bit-exact to the release 1.0 flux model followed by the
        filter model, and ``filter_settling`` equal to the model's settled flag
-       one cycle later, always under ``busy``
+       one cycle later
      - ``flux_filtered: filtered_random_pulses``
    * - Pulses at the four-cycle spacing through strong sections that clamp
        the output and set SAT
@@ -475,15 +475,15 @@ Flux
        disabled channel's word one cycle on
      - ``flux_filtered: offset_reaches_filter_five_cycles_on``
    * - Commits that enable, change and disable filters, with ``filter_load``
-       in ``S + 2`` and the settled value from ``S + 3``, and offset steps on
-       enabled channels in the same commit
+       in ``S + 2`` and the settled value from ``S + 3``, and new offsets in
+       the same commit corrected from ``S + 7``
      - ``flux_filtered: commits_load_filters``
    * - Core reset in mid-tail shows the settled value of the offset and
        leaves the filter settled, a pulse right after it, and ``rst_n``
        clears the bus
      - ``flux_filtered: resets_in_mid_tail``
    * - A 2 us section after a full-scale step settles within ``2 N + 12``
-       cycles of the last change, with ``busy`` high throughout
+       cycles of the last change
      - ``flux_filtered: long_tail_settles_in_bound``
 
 .. list-table::

@@ -1,0 +1,469 @@
+"""Flux unit tests with the predistortion filter on some channels: bus words, loading, resets and settling."""
+
+import math
+from collections import deque
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from rqc_model import dsp
+from rqc_model import filter as flux_filter
+from test_flux import CHANNELS, LANE_LEAD, MIN_GAP, SEL_BASE, Bench, field, pack
+
+WATCHDOG_US = 300
+TAPS = 8
+SECTIONS = 4
+IDENTITY = (0x4000,) + (0,) * 7
+ALL_CHANNELS = (1 << CHANNELS) - 1
+DISABLED = (0, IDENTITY, ((0, 0),) * SECTIONS)
+# Offset of the word x of DAC cycle C: the one active in C - 1 with the filter
+# disabled and in C - 5 with it enabled.
+DISABLED_OFFSET_AGE = 1
+ENABLED_OFFSET_AGE = 5
+# filter_settling is the filter's flag for the DAC word of the cycle before.
+SETTLING_LAG = 1
+
+
+def pole_for(tau_samples):
+    return min(round(math.exp(-1.0 / tau_samples) * (1 << 24)), (1 << 24) - 1)
+
+
+class FilteredBench(Bench):
+    """The release 1.0 flux bench with the filter settings, the filter model and the settling checks."""
+
+    def __init__(self, dut, seed, scale=None):
+        super().__init__(dut, seed)
+        if scale is not None:
+            self.scale = [scale] * CHANNELS
+            for model in self.models:
+                model.scale = scale
+        self.settings = [DISABLED] * CHANNELS
+        self.filters = [None] * CHANNELS
+        self.bus_enabled = [False] * CHANNELS
+        self.load_now = 0
+        self.load_next = 0
+        self.offset_log = deque([[0] * CHANNELS] * (ENABLED_OFFSET_AGE + 1), maxlen=ENABLED_OFFSET_AGE + 1)
+        self.last_x = [None] * CHANNELS
+        self.last_change = [0] * CHANNELS
+        self.settled_log = deque([[True] * CHANNELS] * (SETTLING_LAG + 1), maxlen=SETTLING_LAG + 1)
+        self.settling_free_from = 0
+        self.bounds_checked = 0
+        self.settling_cycles = 0
+        self.words_filtered = 0
+        self.error_kinds = {}
+
+    def random_setting(self, max_tau=300.0, strong=False):
+        rng = self.rng
+        if rng.random() < 0.3:
+            stages = [(rng.uniform(-0.05, 0.05), rng.uniform(5.0, max_tau / 1.44))
+                      for _ in range(rng.randint(1, 3))]
+            try:
+                taps, sections = flux_filter.coefficients_from_line(stages)
+                return (1, tuple(taps), tuple(sections))
+            except ValueError:
+                pass
+        taps = [0x4000 + rng.randint(-0x800, 0x800)] + [rng.choice([0, rng.randint(-0x600, 0x600)])
+                                                         for _ in range(TAPS - 1)]
+        sections = []
+        for _ in range(SECTIONS):
+            pole = pole_for(rng.uniform(1.5, max_tau))
+            if rng.random() < 0.25:
+                sections.append((pole, 0))
+            else:
+                limit = 20000 if strong else 3000
+                sections.append((pole, rng.randint(-limit, limit) & 0xFFFF))
+        return (1, tuple(tap & 0xFFFF for tap in taps), tuple(sections))
+
+    def idle_inputs(self):
+        super().idle_inputs()
+        self.drive_settings()
+        self.dut.filter_load.value = 0
+
+    def error(self, text, *args):
+        kind = text.split()[0] if not text.startswith("channel") else text.split()[2]
+        self.error_kinds[kind] = self.error_kinds.get(kind, 0) + 1
+        self.errors += 1
+        if self.error_kinds[kind] <= 6:
+            self.dut._log.error("cycle %d: " + text, self.cycle, *args)
+
+    def drive_settings(self):
+        enable = taps = on = coef_a = coef_b = 0
+        for channel, (enabled, channel_taps, sections) in enumerate(self.settings):
+            enable |= (enabled & 1) << channel
+            for index, tap in enumerate(channel_taps):
+                taps |= (tap & 0xFFFF) << ((channel * TAPS + index) * 16)
+            for section, (pole, gain) in enumerate(sections):
+                a, b = flux_filter.derive(pole, gain)
+                slot = channel * SECTIONS + section
+                on |= int(dsp.signed(gain, 16) != 0) << slot
+                for m in range(8):
+                    coef_a |= a[m] << ((slot * 8 + m) * 32)
+                for m in range(4):
+                    coef_b |= (b[m] & ((1 << 25) - 1)) << ((slot * 4 + m) * 25)
+        dut = self.dut
+        dut.filter_enable.value = enable
+        dut.filter_taps.value = taps
+        dut.filter_on.value = on
+        dut.filter_coef_a.value = coef_a
+        dut.filter_coef_b.value = coef_b
+
+    async def commit_filters(self, settings, offset=None, gate_cycles=8):
+        """Settings and offset as a commit makes them active in S + 2, with filter_load for the changed channels."""
+        load = 0
+        for channel, setting in settings.items():
+            self.settings[channel] = setting
+            load |= 1 << channel
+        await self.step(offset=offset, gate=ALL_CHANNELS, load=load, drive=True)
+        for _ in range(gate_cycles):
+            await self.step(gate=ALL_CHANNELS)
+
+    async def step(self, pulses=None, host=None, gate=0, offset=None, core_reset=False,
+                   block_reset=False, model_pulses=None, load=0, drive=False):
+        """One cycle: present inputs, advance the models, compare the outputs."""
+        dut = self.dut
+        pulses = pulses or {}
+        if model_pulses is None:
+            model_pulses = pulses
+        await RisingEdge(dut.clk)
+        valid = 0
+        for channel in pulses:
+            valid |= 1 << channel
+        values = [pulses.get(c) for c in range(CHANNELS)]
+        dut.flux_pulse_valid.value = valid
+        dut.flux_pulse_pos.value = pack([e.pos if e else 0 for e in values], 2)
+        dut.flux_pulse_start.value = pack([e.start if e else 0 for e in values], 11)
+        dut.flux_pulse_len.value = pack([e.length if e else 0 for e in values], 12)
+        dut.flux_pulse_amp.value = pack([e.amp if e else 0 for e in values], 16)
+        dut.flux_pulse_flat.value = pack([e.flat if e else 0 for e in values], 12)
+        if host:
+            for ahead in range(3):
+                self.host_gate[self.cycle + ahead] = (self.host_gate.get(self.cycle + ahead, 0)
+                                                      | (1 << (host[1] - SEL_BASE)))
+        dut.gate_en.value = gate | self.host_gate.pop(self.cycle, 0)
+        dut.core_rst_n.value = 0 if (core_reset or block_reset) else 1
+        dut.rst_n.value = 0 if block_reset else 1
+        dut.filter_load.value = load
+        if drive:
+            self.drive_settings()
+        if host:
+            kind, sel, address, word = host
+            dut.lmem_req.value = 1
+            dut.lmem_we.value = 1 if kind == "w" else 0
+            dut.lmem_sel.value = sel
+            dut.lmem_addr.value = address
+            dut.lmem_wdata.value = word if kind == "w" else self.rng.getrandbits(128)
+            if kind == "r":
+                self.rdata_expect[self.cycle + 2] = word
+        else:
+            dut.lmem_req.value = 0
+            dut.lmem_we.value = 0
+        self.presented[self.cycle] = dict(pulses)
+        if offset is not None:
+            self.offset = list(offset)
+            dut.flux_offset.value = pack(self.offset, 16)
+
+        # Bus of this cycle from the inputs of the cycles before
+        expected = []
+        model_cuts = []
+        for channel, model in enumerate(self.models):
+            enabled = self.bus_enabled[channel]
+            if self.in_reset:
+                model.reset()
+                if not (core_reset or block_reset):
+                    # The first cycle out of reset already takes an event
+                    model.step(pulse=model_pulses.get(channel), offset=self.offset_log[-1][channel])
+                self.filters[channel] = None
+                held = 0 if self.in_block_reset else dsp.signed(self.offset_log[-1][channel], 16)
+                if enabled and not self.in_block_reset:
+                    flux = self.make_filter(channel, held)
+                    held = flux.settled_value(held)
+                expected.append(([held] * 4, pack([held] * 4, 16), False, False))
+                self.last_x[channel] = None
+                continue
+            age = ENABLED_OFFSET_AGE if enabled else DISABLED_OFFSET_AGE
+            samples, word, sat, cut = model.step(pulse=model_pulses.get(channel),
+                                                 offset=self.offset_log[-age][channel])
+            if samples != self.last_x[channel]:
+                self.last_change[channel] = self.cycle
+            self.last_x[channel] = samples
+            if enabled:
+                if self.load_now >> channel & 1 or self.filters[channel] is None:
+                    self.make_filter(channel, samples[0])
+                outputs, clamped = self.filters[channel].step(samples)
+                word = pack(outputs, 16)
+                sat = sat or clamped
+                samples = outputs
+                self.words_filtered += 1
+            else:
+                self.filters[channel] = None
+            expected.append((samples, word, sat, cut))
+            if cut:
+                model_cuts.append(channel)
+        settled = [flux is None or flux.settled for flux in self.filters]
+        if self.in_reset:
+            self.settling_free_from = self.cycle + SETTLING_LAG + 1
+
+        # Inputs of this cycle for the next one
+        self.in_reset = core_reset or block_reset
+        self.in_block_reset = block_reset
+        self.offset_log.append(list(self.offset))
+        self.bus_enabled = [bool(setting[0]) for setting in self.settings]
+        self.load_now = load
+
+        await ReadOnly()
+        self.check(expected, model_cuts)
+        self.check_settling(settled)
+        self.cycle += 1
+
+    async def write_sample(self, channel, index, value):
+        """Change one envelope sample and write its RAM word."""
+        self.envelopes[channel][index] = value
+        self.models[channel].envelope[index] = value
+        address = index // 8
+        word = dsp.flux_words(self.envelopes[channel])[address]
+        await self.step(host=("w", SEL_BASE + channel, address, word))
+
+    def make_filter(self, channel, x):
+        _, taps, sections = self.settings[channel]
+        flux = flux_filter.FluxFilter(list(taps), list(sections))
+        flux.load(x)
+        self.filters[channel] = flux
+        return flux
+
+    def check(self, expected, model_cuts):
+        dut = self.dut
+        gated = int(dut.dac_flux_data.value)
+        free = int(dut.free_dac_flux_data.value)
+        sats = (int(dut.free_sat_pulse.value), int(dut.sat_pulse.value))
+        for channel in range(CHANNELS):
+            word = expected[channel][1]
+            if field(free, channel, 64) != word:
+                self.error("channel %d free %016x model %016x", channel, field(free, channel, 64), word)
+                self.explain(channel)
+            if self.compare_gated and field(gated, channel, 64) != word:
+                self.error("channel %d gated %016x model %016x", channel, field(gated, channel, 64), word)
+            want = int(expected[channel][2])
+            for got in sats:
+                if (got >> channel & 1) != want:
+                    self.error("channel %d sat %d model %d", channel, got >> channel & 1, want)
+        self.checked += 1
+        self.cut_history[self.cycle] = [(int(dut.cut_pulse.value), int(dut.cut_channel.value)),
+                                        (int(dut.free_cut_pulse.value), int(dut.free_cut_channel.value))]
+        past = self.cycle - (LANE_LEAD - 1)
+        cuts = sorted(set(model_cuts + self.cut_expect.pop(past, [])))
+        if self.check_cuts and past in self.cut_history:
+            for got_pulse, got_channel in self.cut_history.pop(past):
+                if got_pulse != int(bool(cuts)):
+                    self.error("cut_pulse %d at %d expected %d", got_pulse, past, int(bool(cuts)))
+                elif cuts and got_channel != cuts[0]:
+                    self.error("cut_channel %d at %d expected %d", got_channel, past, cuts[0])
+        want = self.rdata_expect.pop(self.cycle, 0)
+        for name in ("lmem_rdata", "free_lmem_rdata"):
+            got = int(getattr(dut, name).value)
+            if got != want:
+                self.error("%s %032x expected %032x", name, got, want)
+
+    def check_settling(self, settled):
+        """filter_settling against the model, the settle bound and busy."""
+        dut = self.dut
+        self.settled_log.append(settled)
+        lagged = self.settled_log[-1 - SETTLING_LAG]
+        ports = (("free", int(dut.free_filter_settling.value)), ("gated", int(dut.filter_settling.value)))
+        for name, settling in ports:
+            if self.cycle < self.settling_free_from:
+                continue
+            for channel in range(CHANNELS):
+                got = settling >> channel & 1
+                if got != int(not lagged[channel]):
+                    self.error("%s filter_settling[%d] %d, model settled %s in DAC cycle %d",
+                               name, channel, got, lagged[channel], self.cycle - SETTLING_LAG)
+                flux = self.filters[channel]
+                if got and flux is not None:
+                    self.settling_cycles += 1
+                    limit = self.last_change[channel] + flux.settle_bound() + SETTLING_LAG
+                    self.bounds_checked += 1
+                    if self.cycle > limit:
+                        self.error("channel %d still settling %d cycles after its last change, bound %d",
+                                   channel, self.cycle - self.last_change[channel], flux.settle_bound())
+
+    async def settle_all(self, limit=20000):
+        """Step until the model has every channel settled, then a few cycles more."""
+        await self.settle(LANE_LEAD + 2)
+        for _ in range(limit):
+            await self.step()
+            if all(flux is None or flux.settled for flux in self.filters):
+                break
+        else:
+            raise AssertionError("model never settled")
+        await self.settle(8)
+
+    def finish(self):
+        self.dut._log.info("%d cycles checked, %d filtered words, %d settling cycles, errors %s",
+                           self.checked, self.words_filtered, self.settling_cycles, self.error_kinds)
+        assert self.words_filtered > 0
+        super().finish()
+
+
+async def start_filtered(dut, seed, channels, max_tau=300.0, strong=False):
+    bench = FilteredBench(dut, seed)
+    await bench.start()
+    settings = {channel: bench.random_setting(max_tau, strong) for channel in channels}
+    await bench.commit_filters(settings)
+    await bench.settle_all()
+    return bench
+
+
+def half_channels(bench):
+    return [channel for channel in range(CHANNELS) if bench.rng.random() < 0.5] or [0]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def filtered_random_pulses(dut):
+    """Random pulses and flat tops, about half the channels filtered, every word and settling flag checked."""
+    bench = FilteredBench(dut, 21)
+    await bench.start()
+    enabled = half_channels(bench)
+    await bench.commit_filters({channel: bench.random_setting() for channel in enabled})
+    await bench.play(bench.schedule(2500, 0.1), gate_extra=0.05)
+    await bench.settle_all()
+    bench.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def filtered_back_to_back(dut):
+    """Short pulses at the four-cycle spacing and strong sections that clamp the output."""
+    bench = FilteredBench(dut, 22)
+    await bench.start()
+    enabled = half_channels(bench)
+    await bench.commit_filters({channel: bench.random_setting(strong=True) for channel in enabled})
+    await bench.play(bench.schedule(2000, 0.6, short=True, gap=MIN_GAP))
+    await bench.settle_all()
+    bench.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def first_filtered_sample_on_time(dut):
+    """A pulse on a filtered channel first moves the bus at its own DAC cycle and position."""
+    bench = FilteredBench(dut, 23, scale=0x7FFF)
+    await bench.start()
+    offset = [bench.rng.randint(-4000, 4000) & 0xFFFF for _ in range(CHANNELS)]
+    await bench.step(offset=offset, gate=ALL_CHANNELS)
+    await bench.settle(8)
+    await bench.commit_filters({channel: bench.random_setting() for channel in range(CHANNELS)})
+    await bench.settle_all()
+    for position in range(4):
+        pulses = {}
+        for channel in range(CHANNELS):
+            start = bench.rng.randrange(dsp.ENV_SAMPLES)
+            await bench.write_sample(channel, start, bench.rng.choice([-30000, 30000]))
+            pulses[channel] = dsp.PulseEvent(position, start, bench.rng.randint(1, 40), 0x7FFF, 0)
+        await bench.settle(4)
+        before = [bench.filters[channel].settled_value(bench.last_x[channel][0]) for channel in range(CHANNELS)]
+        await bench.step(pulses=pulses, gate=ALL_CHANNELS)
+        for _ in range(LANE_LEAD - 1):
+            await bench.step(gate=ALL_CHANNELS)
+            words = int(dut.free_dac_flux_data.value)
+            for channel in range(CHANNELS):
+                assert field(words, channel, 64) == pack([before[channel]] * 4, 16), \
+                    f"channel {channel} moved before its pulse"
+        await bench.step(gate=ALL_CHANNELS)
+        words = int(dut.free_dac_flux_data.value)
+        for channel in range(CHANNELS):
+            samples = [dsp.signed(field(words, channel, 64) >> 16 * k, 16) for k in range(4)]
+            assert samples[:position] == [before[channel]] * position, f"channel {channel} early at {position}"
+            assert samples[position] != before[channel], f"channel {channel} missed position {position}"
+        await bench.settle_all()
+    bench.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def offset_reaches_filter_five_cycles_on(dut):
+    """Offset changes: x of DAC cycle C takes the offset of C - 5 through a filter and of C - 1 without one."""
+    bench = FilteredBench(dut, 24)
+    await bench.start()
+    enabled = half_channels(bench)
+    await bench.commit_filters({channel: bench.random_setting() for channel in enabled})
+    await bench.settle_all()
+    for _ in range(4):
+        offset = [bench.rng.randint(-12000, 12000) & 0xFFFF for _ in range(CHANNELS)]
+        await bench.step(offset=offset, gate=ALL_CHANNELS)
+        for _ in range(8):
+            await bench.step(gate=ALL_CHANNELS)
+        await bench.play(bench.schedule(100, 0.1))
+        await bench.settle_all()
+    bench.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def commits_load_filters(dut):
+    """Commits that enable, change and disable filters load the settled value from the next cycle, offsets moving too."""
+    bench = FilteredBench(dut, 25)
+    await bench.start()
+    offset = [bench.rng.randint(-10000, 10000) & 0xFFFF for _ in range(CHANNELS)]
+    await bench.step(offset=offset, gate=ALL_CHANNELS)
+    await bench.settle(8)
+    for round_index in range(6):
+        changes = {}
+        for channel in bench.rng.sample(range(CHANNELS), 8):
+            changes[channel] = DISABLED if bench.rng.random() < 0.3 else bench.random_setting()
+        new_offset = None
+        if round_index % 2:
+            # Offsets move in the same commit, on loaded channels too
+            new_offset = [bench.rng.randint(-10000, 10000) & 0xFFFF for _ in range(CHANNELS)]
+        await bench.commit_filters(changes, offset=new_offset)
+        await bench.play(bench.schedule(200, 0.1))
+        await bench.settle_all()
+    bench.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def resets_in_mid_tail(dut):
+    """Core reset while tails run shows the settled value of the offset; rst_n clears every filter."""
+    bench = FilteredBench(dut, 26)
+    bench.check_cuts = False
+    await bench.start()
+    offset = [bench.rng.randint(-10000, 10000) & 0xFFFF for _ in range(CHANNELS)]
+    await bench.step(offset=offset, gate=ALL_CHANNELS)
+    await bench.settle(8)
+    await bench.commit_filters({channel: bench.random_setting(max_tau=600.0) for channel in half_channels(bench)})
+    for _ in range(2):
+        await bench.play(bench.schedule(150, 0.3))
+        await bench.step(core_reset=True)
+        for _ in range(4):
+            await bench.step(core_reset=True)
+        channel = bench.rng.randrange(CHANNELS)
+        pulse = bench.random_pulse(channel)
+        await bench.step(pulses={channel: pulse}, gate=1 << channel)
+        await bench.play(bench.schedule(60, 0.2))
+        await bench.settle_all()
+    await bench.play(bench.schedule(120, 0.3))
+    bench.settings = [DISABLED] * CHANNELS
+    await bench.step(block_reset=True, offset=[0] * CHANNELS, drive=True)
+    await bench.step(block_reset=True)
+    for model in bench.models:
+        model.reset()
+    await bench.settle(16)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def long_tail_settles_in_bound(dut):
+    """A 2 us section after a full-scale step settles within 2N + 12 cycles of its last change."""
+    bench = FilteredBench(dut, 27, scale=0x7FFF)
+    await bench.start()
+    settings = {}
+    for channel in range(4):
+        taps = (0x4000,) + (0,) * 7
+        sections = ((pole_for(2880.0), (-1500 - 1000 * channel) & 0xFFFF),) + ((0, 0),) * 3
+        settings[channel] = (1, taps, sections)
+    await bench.step(offset=[0] * CHANNELS, gate=ALL_CHANNELS)
+    await bench.settle(8)
+    await bench.commit_filters(settings)
+    for channel in range(4):
+        for index in range(64 * channel, 64 * channel + 8):
+            await bench.write_sample(channel, index, 32767)
+    pulses = {channel: dsp.PulseEvent(channel, 64 * channel, 8, 0xFFFF, 400 * (channel + 1)) for channel in range(4)}
+    await bench.step(pulses=pulses, gate=0xF)
+    await bench.settle_all(limit=12000)
+    assert bench.bounds_checked > 4000, "the tails settled too soon to test the bound"
+    bench.finish()
