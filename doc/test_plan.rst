@@ -899,6 +899,11 @@ Top level
        as each other and the model, with long gaps, frame updates while
        gated and phase updates on a pulse's first sample
      - ``top_power: phase_after_wake``
+   * - ``test_mode`` high through a program: ACTIVITY counts every cycle on
+       every lane between two reads whose AR beats the pins give, and the DAC
+       words, results, records and start counts equal those of the gated run
+       and the model, while every lane of the gated run stops for some cycles
+     - ``top_test_mode: test_mode_program``
    * - Excited counts, histograms over one to ten qubits, IQ sums and
        snapshots while running, over three runs with a CLEAR
      - ``top_stats: accumulation_over_runs``

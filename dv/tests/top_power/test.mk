@@ -4,6 +4,12 @@ top_power_FILES := rtl/rqc_top.f $(sort $(wildcard dv/checkers/*.sv))
 top_power_MODULE := test_top_power
 top_power_TIMEOUT := 1800
 
+TESTS += top_test_mode
+top_test_mode_TOP := rqc_top
+top_test_mode_FILES := rtl/rqc_top.f $(sort $(wildcard dv/checkers/*.sv))
+top_test_mode_MODULE := test_top_test_mode
+top_test_mode_TIMEOUT := 1800
+
 # Flip-flop table of the idle-activity test, from Yosys on the RTL (a few minutes)
 .PHONY: flop-domains
 flop-domains:

@@ -248,10 +248,8 @@ reason.
 - When two unresolved events of one lane meet in one cycle, the
   specification reports the first in queue order in ERR_INFO, but the model
   accepts either, so the random programs would not catch a wrong order there.
-- No top-level test drives `test_mode`. The power manager's unit test checks
-  that it opens every lane gate, and each gate's proof covers its test input,
-  but the register that now carries the pin at the top is exercised by
-  synthesis and the netlist runs only with the pin low.
+- The gate-level runs hold `test_mode` low. The pin is driven high only in
+  the RTL test `make test-top_test_mode`.
 - On a heavily loaded machine the commit cover proof can reach its
   ten-minute limit, because the proof tool's limit is wall time.
 - The flux filter loads its history from the word presented in the load
