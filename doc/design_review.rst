@@ -520,3 +520,135 @@ unit testbench as one-off cases, which are not in the suite.
        results gates.
      - ``make formal`` (``rqc_gate_readout``); ``rqc_readout_gate_twin`` in
        the readout and top-level tests
+
+Flux predistortion
+------------------
+
+Release 1.1 ends every flux channel in a predistortion filter and shortens
+the channel ahead of it, so that the filter fits inside the lane depth. The
+plan of the feature was reviewed before design work, and the first five rows
+below carry that review forward with the tests that now cover it. We then
+reviewed the RTL as it landed, against the specification's Flux,
+Predistortion filter, Reset domains, Write timing, Shots and commits and
+Calibration registers. We read ``rqc_flux_filter``, ``rqc_flux_channel``,
+``rqc_flux``, ``rqc_calib_filter``, ``rqc_calib_filter_channel`` and
+``rqc_calib_derive`` in full, and of ``rqc_calib_bank`` and ``rqc_top`` only
+the commit start, the register bus target, the filter wiring and the power
+busy. We did not read the power manager, the checkers or the filter model's
+line routine, and we read the tests only for the cases named below.
+
+We recomputed the budgets from the RTL. An event presented to a channel in
+cycle ``E`` reaches the DAC register at ``E + 8`` with the filter on or off.
+The channel takes four stages (plan, pick, scale, hold) and the filter four
+more (input, products and differences, sums and injection, state and terms)
+ahead of the DAC register, so the lane depth stays at eight and a conditional
+flux pulse still plays at ``W + 20``. Every product in the filter and in the
+derivation is formed at full width before its rounding, and every sum fits
+its register. Measured against the stage budget, the FIR pairs are one
+multiply and one add, the section input stage sums four 32 x 17 products
+into one tree with a 49-bit add, the state loop keeps the ``A_8`` product and
+the 65-bit sum in separate cycles, and the output stage is a six-operand add,
+a clamp and a select. Only the settled-value stage exceeds the budget (last
+row).
+
+We also worked through these cases and found them correct: a load in
+``S + 2`` with a core reset in the same cycle, in the next cycle (shown) or
+ending in ``S + 1`` (shown), a one-cycle core reset while a step sits in the FIR window,
+whose stale stages the three hold cycles cover (shown), a block reset from
+``S + 1`` to ``S + 3``, a SECTION write in the start cycle, behind another
+SECTION write and ahead of an opcode-table write, FILTER_DIRTY for a write
+with no strobes and for a write in ``S``, the lane gate in ``S + 2`` and in
+both resets, and the channel's fetch queue with a pulse cut four cycles after
+a start at every offset. Cases marked as shown were run on the filter unit
+testbench as one-off cases, which are not in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With the filter behind the flux lane and the filtered lane run eight
+       cycles ahead, a conditional flux pulse at ``W + 20`` is decided eight
+       cycles before its result exists and is muted as unresolved. Branch
+       feedback to a filtered channel loses the same eight cycles.
+     - High
+     - The filter sits inside the eight-stage lane, with the channel ahead of
+       it shortened to four stages (first word read in the event cycle, a
+       two-entry fetch queue), so every lead and both latency figures hold.
+     - ``flux_filtered``: first_filtered_sample_on_time (the first filtered
+       sample at its own DAC cycle and position). The conditional and branch
+       runs on a filtered channel at the top level are not covered yet
+   * - Idle activity measured only from the cycle every filter has settled
+       hides a 2 us tail after a large pulse, which runs for most of the
+       20 us stretch on every channel.
+     - High
+     - The target is measured with every filter disabled and with every
+       filter enabled right after a pulse on every channel. While a filter
+       settles only its section states and output stage take edges.
+     - ``top_power``: idle_activity covers the disabled case. The case with
+       every filter settling is not covered yet
+   * - Rounded to nearest with seven fraction bits, a state at a 20 us time
+       constant sticks at about 14 output LSB, so the channel never settles
+       and a commit that changes its filter waits for ever.
+     - High
+     - The state carries 16 fraction bits below the output LSB, its decay
+       rounds toward zero, a quiet state under a quarter LSB snaps to zero,
+       and the specification bounds the settle at ``2 N + 12`` cycles.
+     - ``flux_filter``: longest_time_constant_settles (pole limit after a
+       full-scale step), random_coefficients_and_pulses (2 LSB from SciPy);
+       ``flux_filtered``: long_tail_settles_in_bound. A top-level commit
+       after a long tail is not covered yet
+   * - A filter loaded only at reset sees a stale zero history when a later
+       commit enables it on a channel whose offset moved, and adds a tail to
+       a steady line. The reset rule of release 1.0 no longer holds through
+       the filter pipeline.
+     - Medium
+     - A disabled filter holds no state. A commit that leaves a dirty
+       channel's filter enabled loads the history from the word in flight,
+       a core reset loads it with the offset, and the bus shows the settled
+       value, which replaces the offset in the reset rule. A block reset
+       disables every filter.
+     - ``flux_filtered``: commits_load_filters, resets_in_mid_tail;
+       ``flux_filter``: load_mid_stream_and_at_rest, core_reset_in_tail,
+       block_reset_in_tail. The top-level resets with an access in the
+       first cycles after each are not covered yet
+   * - With the filtered lane run ahead, a first flux event at the rebase
+       cursor behind about twenty setup instructions is released too late
+       and is muted once a filter is enabled.
+     - Medium
+     - Removed with the first row, because the filter adds no lead.
+     - Not covered yet at the top level
+   * - Channel 0 is dirty and its tail ends, so it is settled from DAC cycle
+       ``F`` (the bus shows the settled value in ``F``). FILTER_SETTLING read
+       in ``F`` still shows the channel and the copy starts in ``F + 1``,
+       where the specification gives ``F``. The flag also rises a cycle after
+       the first moving word. ``rqc_flux`` registers the filter's flag once
+       more on ``clk``. The copy only starts later, so no tail runs on two
+       coefficient sets.
+     - Low
+     - Open. Either the specification states the one-cycle lag or the flag
+       reaches the bank and the power manager without the extra register.
+     - Shown on the flux unit testbench with the check taken in the same
+       cycle. ``flux_filtered``: filtered_random_pulses checks the flag one
+       cycle late, as built
+   * - Taps summing to about two and an offset of 20,000 give a settled
+       value of 32,767, a clamp. A load of that value sets SAT, but during a
+       core reset and its three hold cycles the same word leaves with SAT
+       clear, and SAT returns only when the filter output takes over.
+     - Low
+     - Open. Either a core reset sets SAT from the clamp of its settled
+       value as a load does, or the specification says that it does not.
+     - Shown on the filter unit testbench. No test checks SAT in these cycles
+   * - The settled-value stage sums the eight active taps, multiplies the sum
+       by the loaded word (itself an 18-bit add and clamp of offset and
+       ``w``), rounds, clamps and selects into the DAC register in one cycle.
+       The taps become active at the end of ``S + 1`` and the load uses them
+       at the end of ``S + 2``, so no multicycle exception applies.
+     - Timing
+     - Open. Keeping the tap sum with the active copy (summed from the
+       shadow taps during ``S + 1``) and registering ``sat16(O + w)`` leaves
+       one multiply, its rounding and a clamp.
+     - No timing run of the filter yet
