@@ -99,8 +99,9 @@ module rqc_calib_bank #(
   reg table_rd_wait_reg;
   reg ack_reg;
   reg [63:0] rdata_reg;
-  wire [63:0] regs_rdata;
+  wire [63:0] calib_rdata;
   wire [63:0] filter_rdata;
+  wire [63:0] regs_rdata = calib_rdata | filter_rdata;
   wire [63:0] table_rdata;
 
   wire access = (rb_cal_req || pending_reg) && !table_rd_wait_reg;
@@ -136,7 +137,7 @@ module rqc_calib_bank #(
     if (table_rd_wait_reg) begin
       rdata_reg <= table_rdata;
     end else if (go) begin
-      rdata_reg <= (is_shadow || is_active) && !rb_we ? regs_rdata | filter_rdata : 64'd0;
+      rdata_reg <= (is_shadow || is_active) && !rb_we ? regs_rdata : 64'd0;
     end
   end
 
@@ -154,7 +155,7 @@ module rqc_calib_bank #(
       .wr_strb    (rb_wstrb),
       .rd_active  (is_active),
       .rd_index   (rb_addr[10:3]),
-      .rd_data    (regs_rdata),
+      .rd_data    (calib_rdata),
       .copy       (copy_first),
       .tone_freq  (tone_freq),
       .tone_amp   (tone_amp),
