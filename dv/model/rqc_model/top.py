@@ -3,7 +3,7 @@
 from collections import deque
 from dataclasses import dataclass, field
 
-from . import dsp
+from . import dsp, flux_bus
 from .device import drive_area
 from .isa import Core, HALT_ILLEGAL, HALT_SPAD
 from .issue import (
@@ -56,6 +56,23 @@ class Calibration:
     disc_cos: list = field(default_factory=lambda: [0] * NUM_QUBITS)
     disc_sin: list = field(default_factory=lambda: [0] * NUM_QUBITS)
     disc_thr: list = field(default_factory=lambda: [0] * NUM_QUBITS)
+    filter_enable: list = field(default_factory=lambda: [0] * FLUX_CHANNELS)
+    filter_taps: list = field(default_factory=lambda: [[0] * flux_bus.TAPS for _ in range(FLUX_CHANNELS)])
+    filter_sections: list = field(default_factory=lambda: [[(0, 0)] * flux_bus.SECTIONS for _ in range(FLUX_CHANNELS)])
+
+    def filter_setting(self, channel):
+        """(enable, taps, sections) of one channel, as the register values."""
+        return (
+            self.filter_enable[channel] & 1,
+            tuple(dsp.signed(tap, 16) for tap in self.filter_taps[channel]),
+            tuple((pole & 0xFFFFFF, dsp.signed(gain, 16)) for pole, gain in self.filter_sections[channel]),
+        )
+
+    def filter_words(self, channel):
+        """{offset in the calibration window: 64-bit value} of one channel's filter registers."""
+        base = flux_bus.filter_offset(channel)
+        words = flux_bus.setting_words(*self.filter_setting(channel))
+        return {base + offset: value for offset, value in words.items()}
 
     def register_words(self):
         """{offset in the calibration window: 64-bit value}."""
@@ -174,6 +191,15 @@ class Expectation:
     err_info: set = field(default_factory=set)
     late_info_known: bool = True
     pulse_starts: list = field(default_factory=list)
+    filter_settling: list = field(default_factory=list)
+    commit_faults: list = field(default_factory=list)
+
+    def settling(self, cycle):
+        """FILTER_SETTLING after the DAC word of ``cycle``: channels whose filter is not settled."""
+        offset = cycle - self.first_cycle
+        if not 0 <= offset < len(self.filter_settling):
+            raise IndexError(f"cycle {cycle} outside the modelled run")
+        return self.filter_settling[offset]
 
     def dac_word(self, kind, index, cycle):
         stream = {"xy": self.dac_xy, "ro": self.dac_ro, "flux": self.dac_flux}[kind][index]
@@ -242,6 +268,17 @@ class TopModel:
             )
             for channel in range(FLUX_CHANNELS)
         ]
+        self.flux_out = [
+            flux_bus.FluxOutput(calibration.flux_offset[channel], calibration.filter_setting(channel))
+            for channel in range(FLUX_CHANNELS)
+        ]
+        self.filter_dirty = 0
+        self.filter_settling = []
+        self.commit_faults = []
+        self.copy_dirty = None
+        self.waiting_copies = []
+        self.copy_starts = []
+        self.derived_from = None
         self.feedlines = [
             dsp.Feedline(
                 8,
@@ -370,6 +407,8 @@ class TopModel:
             err_info=self._err_info(),
             late_info_known=self.timeline.late_info is not None or not self.marks.get("late_cleared"),
             pulse_starts=list(self.pulse_starts),
+            filter_settling=self.filter_settling,
+            commit_faults=list(self.commit_faults),
         )
 
     def load(self, setup):
@@ -383,31 +422,62 @@ class TopModel:
         for address, word in enumerate(setup.program):
             self.core.program[address] = word & 0xFFFFFFFF
 
-    def commit(self, cycle, calibration, table, version, boundary=None):
+    def commit(self, cycle, calibration, table, version, boundary=None, dirty=None):
         """A commit whose registers are active from ``cycle`` on.
 
         With ``boundary`` (a count of shot boundaries since the model
         started, 1 for the first) issue takes the new table at that boundary;
-        otherwise the next RUN takes it.
+        otherwise the next RUN takes it. ``dirty`` is the FILTER_DIRTY mask
+        the copy takes; by default the channels given to ``filter_written``
+        and those whose filter settings change. A dirty channel whose tail
+        still runs in ``cycle`` is listed in ``commit_faults``, since the
+        copy must wait for it.
         """
-        self.commits[cycle] = (calibration, table, version)
+        self.commits[cycle] = (calibration, table, version, dirty)
         if boundary is not None:
             self.boundary_tables[boundary] = table
 
-    def commit_written(self, write_cycle, calibration, table, version):
-        """A COMMIT written to the drained block, whose CTRL write takes effect in ``write_cycle``."""
-        self.commit(write_cycle + COMMIT_WRITE_START + COPY_ACTIVE, calibration, table, version)
+    def commit_written(self, write_cycle, calibration, table, version, dirty=None):
+        """A COMMIT written to the drained block, whose CTRL write takes effect in ``write_cycle``.
 
-    def _apply_commit(self, calibration, table, version):
+        The copy starts in the cycle after the write cycle, or later in the
+        first cycle in which every dirty channel is settled and no section
+        derivation given to ``section_written`` runs. ``copy_starts`` lists
+        (version, S) of each.
+        """
+        self.waiting_copies.append((write_cycle + COMMIT_WRITE_START, calibration, table, version, dirty))
+
+    def filter_written(self, channel):
+        """A shadow write to one of the channel's filter registers, which sets its FILTER_DIRTY bit."""
+        self.filter_dirty |= 1 << channel
+
+    def section_written(self, cycle):
+        """A SECTION write that reaches the bank in ``cycle``: no copy starts before its derivation ends."""
+        self.derived_from = max(self.derived_from or 0, cycle + 1 + flux_bus.SECTION_DERIVE)
+
+    def _copy_dirty(self, calibration, dirty):
+        if dirty is None:
+            dirty = self.filter_dirty
+            for channel, output in enumerate(self.flux_out):
+                if calibration.filter_setting(channel) != output.active:
+                    dirty |= 1 << channel
+        return dirty
+
+    def _apply_commit(self, calibration, table, version, dirty=None):
         for line, tone_line in enumerate(self.xy_lines):
             tone_line.freq = list(calibration.tone_freq[4 * line : 4 * line + 4])
             tone_line.amp = list(calibration.tone_amp[4 * line : 4 * line + 4])
         for line, tone_line in enumerate(self.ro_lines):
             tone_line.freq = list(calibration.tone_freq[16 + 8 * line : 24 + 8 * line])
             tone_line.amp = list(calibration.tone_amp[16 + 8 * line : 24 + 8 * line])
+        dirty = self._copy_dirty(calibration, dirty)
+        self.filter_dirty = 0
+        self.copy_dirty = dirty
         for channel, flux in enumerate(self.flux):
             flux.scale = calibration.flux_scale[channel]
             flux.offset = calibration.flux_offset[channel]
+            self.flux_out[channel].commit(calibration.flux_offset[channel], calibration.filter_setting(channel),
+                                          dirty >> channel & 1)
         for line, feedline in enumerate(self.feedlines):
             feedline.rot_cos = list(calibration.disc_cos[8 * line : 8 * line + 8])
             feedline.rot_sin = list(calibration.disc_sin[8 * line : 8 * line + 8])
@@ -441,8 +511,9 @@ class TopModel:
             self.register_history[qubit].add(0)
         for line in self.xy_lines + self.ro_lines:
             line.core_reset()
-        for channel in self.flux:
+        for channel, output in zip(self.flux, self.flux_out):
             channel.reset()
+            output.core_reset()
 
     def take_state(self, other):
         """Start from what ``other`` carries into its next RUN: registers, loop counters, masks, issued counts and results."""
@@ -585,9 +656,11 @@ class TopModel:
             if pulse is not None:
                 event = dsp.PulseEvent(pulse.pos, pulse.start, pulse.length, pulse.amp, pulse.flat)
                 self.pulses.append(PulseStart(LANE_FLUX0 + channel, 0, pulse.time, pulse.start, pulse.length, pulse.flat, pulse.amp))
-            samples, word, saturated, cut = self.flux[channel].step(event)
+            output = self.flux_out[channel]
+            samples, word, saturated, cut = self.flux[channel].step(event, offset=output.offset())
+            word, clamped = output.step(samples, word)
             self.dac["flux"][channel].append(word)
-            if saturated:
+            if saturated or clamped:
                 self.sat_lines |= 1 << (6 + channel)
                 self.errors.add("SAT")
             value = channel | (LANE_FLUX0 + channel) << 8
@@ -601,6 +674,21 @@ class TopModel:
             if pulse is not None:
                 self.pulse_starts[LANE_FLUX0 + channel] += 1
             busy = busy or self.flux[channel].playing is not None
+
+        settling = sum(1 << channel for channel, output in enumerate(self.flux_out) if not output.settled)
+        self.filter_settling.append(settling)
+        # The old settings of a dirty channel make its last DAC word in S + 2, so its tail must be over by then
+        if self.copy_dirty is not None:
+            if settling & self.copy_dirty:
+                self.commit_faults.append((cycle, settling & self.copy_dirty))
+            self.copy_dirty = None
+        while self.waiting_copies and self.waiting_copies[0][0] <= cycle:
+            _, calibration, table, version, dirty = self.waiting_copies[0]
+            if settling & self._copy_dirty(calibration, dirty) or (self.derived_from or 0) > cycle:
+                break
+            self.waiting_copies.pop(0)
+            self.copy_starts.append((version, cycle))
+            self.commit(cycle + COPY_ACTIVE, calibration, table, version, dirty=dirty)
 
         if self.observer is not None:
             self.observer(self, cycle, inputs)

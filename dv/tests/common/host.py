@@ -160,6 +160,13 @@ class Host:
         assert sorted(words) == list(range(0, 8 * len(words), 8))
         await self.write(CAL_SHADOW, data)
 
+    async def load_filters(self, calibration, channels=range(16)):
+        """Write the filter registers of ``channels``, which sets their FILTER_DIRTY bits."""
+        for channel in channels:
+            words = calibration.filter_words(channel)
+            data = b"".join(words[offset].to_bytes(8, "little") for offset in sorted(words))
+            await self.write(CAL_SHADOW + min(words), data)
+
     async def load_tone_envelope(self, tone, samples):
         await self.write(TONE_ENV + 0x2000 * tone, _complex_bytes(samples, dsp.ENV_SAMPLES))
 
