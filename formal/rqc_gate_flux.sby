@@ -1,4 +1,4 @@
-# Flux read word gate, run from the repository root
+# Flux read word gate and the channel's envelope path gate, run from the repository root
 
 [tasks]
 prove

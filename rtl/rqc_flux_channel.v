@@ -58,6 +58,9 @@ module rqc_flux_channel #(
   localparam integer TAIL = 4;
   localparam integer SEL_CHANNEL = 64 + CHANNEL;
 
+  // Envelope path clock, see the gate at the end
+  wire front_clk;
+
   // Spacing rule
   // A pulse starting less than four cycles after the previous one on this
   // channel is dropped, because the single port could then owe more words
@@ -92,7 +95,7 @@ module rqc_flux_channel #(
   wire signed [       31:0] gain_product = scale_wide * amp_wide;
   reg         [       15:0] play_gain_reg;
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!core_rst_n) begin
       play_gain_reg <= 16'd0;
     end else if (recent_reg[0]) begin
@@ -161,7 +164,7 @@ module rqc_flux_channel #(
   wire [COUNT_W-1:0] play_base_step = play_base_reg + 4;
   wire [COUNT_W-1:0] new_base = 4 - {{(COUNT_W - 2) {1'b0}}, pulse_pos};
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!core_rst_n) begin
       play_active_reg   <= 1'b0;
       play_start_reg    <= 11'd0;
@@ -291,7 +294,7 @@ module rqc_flux_channel #(
     end
   end
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!core_rst_n) begin
       for (slot = 0; slot < FETCH_DEPTH; slot = slot + 1) begin
         fetch_word_reg[slot] <= {WORD_W{1'b0}};
@@ -317,7 +320,7 @@ module rqc_flux_channel #(
       .DEPTH(256),
       .WIDTH(DATA_W)
   ) u_ram (
-      .clk  (lane_clk),
+      .clk  (front_clk),
       .cs   (ram_cs),
       .we   (ram_we),
       .addr (ram_addr),
@@ -334,7 +337,7 @@ module rqc_flux_channel #(
   reg     [WORD_W-1:0] tag_reg      [  0:HOLDS];
   integer              depth;
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!core_rst_n) begin
       for (depth = 0; depth <= HOLDS; depth = depth + 1) begin
         tag_reg[depth] <= {WORD_W{1'b0}};
@@ -347,7 +350,7 @@ module rqc_flux_channel #(
     end
   end
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (ram_cs && !ram_we) begin
       hold_word_reg[0] <= ram_rdata;
       for (depth = 1; depth < HOLDS; depth = depth + 1) begin
@@ -361,7 +364,7 @@ module rqc_flux_channel #(
   // takes the block reset only.
   reg host_read_reg;
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!rst_n) begin
       host_read_reg <= 1'b0;
     end else begin
@@ -376,11 +379,17 @@ module rqc_flux_channel #(
   // A late position takes the new pulse's second word, which is read in the
   // cycle after the event and reaches the scale stage straight from the RAM.
   wire [POSITIONS-1:0] plan_live = old_live | new_live;
-  reg  [POSITIONS-1:0] plan_late;
+  reg [POSITIONS-1:0] plan_late;
+
+  // Words and sample offsets of positions without a sample are kept at zero
+  reg [POSITIONS*WORD_W-1:0] plan_word_live;
+  reg [POSITIONS*SUB_W-1:0] plan_sub_live;
 
   always @(*) begin
     for (k = 0; k < POSITIONS; k = k + 1) begin
       plan_late[k] = new_live[k] && (plan_word[k*WORD_W+:WORD_W] != new_first_word);
+      plan_word_live[k*WORD_W+:WORD_W] = plan_word[k*WORD_W+:WORD_W] & {WORD_W{plan_live[k]}};
+      plan_sub_live[k*SUB_W+:SUB_W] = plan_sub[k*SUB_W+:SUB_W] & {SUB_W{plan_live[k]}};
     end
   end
 
@@ -390,7 +399,7 @@ module rqc_flux_channel #(
   reg [POSITIONS*WORD_W-1:0] plan_word_reg;
   reg [ POSITIONS*SUB_W-1:0] plan_sub_reg;
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!core_rst_n) begin
       plan_live_reg <= {POSITIONS{1'b0}};
       plan_new_reg  <= {POSITIONS{1'b0}};
@@ -401,8 +410,8 @@ module rqc_flux_channel #(
       plan_live_reg <= plan_live;
       plan_new_reg  <= new_live;
       plan_late_reg <= plan_late;
-      plan_word_reg <= plan_word;
-      plan_sub_reg  <= plan_sub;
+      plan_word_reg <= plan_word_live;
+      plan_sub_reg  <= plan_sub_live;
     end
   end
 
@@ -447,7 +456,7 @@ module rqc_flux_channel #(
   reg [         POSITIONS-1:0] pick_late_reg;
   reg [   POSITIONS*SUB_W-1:0] pick_sub_reg;
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!core_rst_n) begin
       pick_sample_reg <= {POSITIONS * SAMPLE_W{1'b0}};
       pick_gain_reg   <= {POSITIONS * 16{1'b0}};
@@ -496,7 +505,7 @@ module rqc_flux_channel #(
   reg [POSITIONS*SCALED_W-1:0] scaled_reg;
   reg [         POSITIONS-1:0] scaled_live_reg;
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!core_rst_n) begin
       scaled_reg      <= {POSITIONS * SCALED_W{1'b0}};
       scaled_live_reg <= {POSITIONS{1'b0}};
@@ -541,7 +550,7 @@ module rqc_flux_channel #(
     end
   end
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!core_rst_n) begin
       held_reg <= {SCALED_W{1'b0}};
     end else begin
@@ -582,7 +591,7 @@ module rqc_flux_channel #(
   // cycles after the hold stage, and the lane counts as busy until then.
   reg [TAIL-1:0] tail_reg;
 
-  always @(posedge lane_clk) begin
+  always @(posedge front_clk) begin
     if (!core_rst_n) begin
       tail_reg <= {TAIL{1'b0}};
     end else begin
@@ -594,5 +603,20 @@ module rqc_flux_channel #(
       (|pick_live_reg) || (|scaled_live_reg) || (|tail_reg);
 
   assign cut_pulse = (accept && cut_live) || drop;
+
+  // Envelope path gate
+  // While the filter settles the lane clock keeps running, but the envelope
+  // path, its RAM and the pipeline ahead of the filter only take edges for a
+  // pulse, a host access and reset. The RAM wrapper needs the edge after a
+  // read, which every read gets, because a pulse is still active then and a
+  // host read keeps host_read_reg set for it.
+  wire front_en = active || (|recent_reg) || host_hit || host_read_reg || !core_rst_n || !rst_n;
+
+  rqc_clock_gate u_front_gate (
+      .clk    (lane_clk),
+      .en     (front_en),
+      .test_en(test_mode),
+      .gclk   (front_clk)
+  );
 
 endmodule
