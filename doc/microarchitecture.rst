@@ -921,6 +921,15 @@ change when the filter is off. An enabled filter works on ``x``.
 Busy and settling
 ~~~~~~~~~~~~~~~~~
 
+Every register of the channel ahead of the filter, and the envelope RAM,
+sits behind the channel's own gate (``u_front_gate``) on the lane clock. It
+is open while a pulse is in the path (``active`` or a pulse start in the last
+three cycles), for a host access and the cycle after it, and in either reset.
+The lane clock keeps running while a filter settles, but then only the
+filter's own gates decide which of its registers take edges. The RAM wrapper
+needs an edge after every read, and it gets one, because a pulse is still in
+the path then and a host read keeps ``host_read_reg`` set for that cycle.
+
 ``busy[c]`` is registered on ``clk`` and covers the pulse pipeline alone: the
 playing pulse, queued reads, the three channel stages after the plan and four
 more cycles for the samples in the filter's stages. It is high from
