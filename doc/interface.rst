@@ -1122,7 +1122,10 @@ largest over the channel's sections that are on of
 one before. At the pole limit ``N`` is 51,104, so a settle takes at most
 102,220 cycles (284 us); a 2 us tail (2,880 samples) settles within 8,996
 cycles.
-FILTER_SETTLING shows the channels that are not settled. A disabled filter
+FILTER_SETTLING shows the channels that were not settled in the cycle
+before, so a channel settled from cycle ``C`` reads settled from ``C + 1``,
+and the commit wait, the lane clock and ACTIVITY take the same delayed flag.
+A disabled filter
 holds no state and is always settled. A channel whose filter is not settled
 keeps its lane clock enabled, and ACTIVITY counts those cycles. A settling
 filter holds off no DRAINED, SYNC, envelope access or commit that leaves its
@@ -1560,8 +1563,8 @@ runs on two coefficient sets. A filter write that reaches the bank in ``S``
 itself counts as dirty for that check. Channels that are not dirty never
 delay a commit, whatever their tails, and the wait is bounded by the settle
 time of the dirty channels under their active settings. For example, if
-channel 3 is dirty and settles from cycle ``F`` on, and nothing else holds
-the commit, ``S`` is ``F``. In ``S + 2`` every dirty channel whose filter is
+channel 3 is dirty and settles from cycle ``F`` on, FILTER_SETTLING clears
+in ``F + 1`` and, if nothing else holds the commit, ``S`` is ``F + 1``. In ``S + 2`` every dirty channel whose filter is
 enabled in the new version is loaded (see Predistortion filter).
 
 A shadow write to SECTION[c][k] that reaches the calibration bank in cycle
@@ -1618,8 +1621,8 @@ layout).
        that last took them (read only, shadow window only)
    * - 0x608
      - FILTER_SETTLING
-     - [15:0] channels whose filter is not settled, in the cycle the read is
-       served (read only, shadow window only)
+     - [15:0] channels whose filter was not settled in the cycle before the
+       read is served (read only, shadow window only)
 
 All calibration registers and FILTER_DIRTY reset to zero on ``rst_n`` and
 keep their values through a core reset. Offset 0x238 + 0x40 c is reserved.
