@@ -1111,3 +1111,69 @@ as its seed. A run keeps every DAC word it captured until the end, so longer
 runs would need more memory: 40 commits peaked at 0.66 GB and took 4
 minutes. Its run on the release RTL passed all 40 pieces in 79 minutes with
 three at once, every DAC word and record equal to the model.
+
+Flux predistortion at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level model runs each flux channel through the filter model. It
+forms the word ``x`` of every DAC cycle with the offset active in ``C - 1``
+for a disabled filter and in ``C - 5`` for an enabled one, loads a dirty
+channel that stays enabled in ``S + 2``, and keeps the settled state of every
+cycle, which is what FILTER_SETTLING must read. A COMMIT written to a drained
+block starts its copy in the first cycle from the one after its write cycle
+in which no dirty channel is unsettled and no section derivation runs, and
+the model lists a copy whose dirty channel still had a tail in ``S + 2``.
+With every filter disabled it gives the flux bus of release 1.0, and the
+model's own checks of these rules are in ``dv/model/tests/test_flux_bus.py``.
+
+``make test-top_filter`` compares every DAC word with the model from SYNC to
+the end of each case. A copy start is taken from the flux bus, where a
+changed setting shows from ``S + 3``, and from the AW and W beats of the
+COMMIT at the pins. FILTER_SETTLING is compared over the cycles in which its
+read can have been served, on the channels whose bit the model keeps over
+that span.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Flat-top CZ pulses, bumps and a pulse train at all four sample
+       positions on twelve filtered channels and four plain ones, every pulse
+       that starts from a flat bus leaving it at its own first sample
+     - ``top_filter: filtered_pulses``
+   * - A 4,000-sample step on two channels whose line has two exponentials
+       (5% at 20 ns and 5% at 2 us, -5% at 200 ns and 3% at 1 us), corrected
+       with the model's coefficients: the bus through the line model stays
+       within 0.1% of the step height
+     - ``top_filter: line_correction``
+   * - RUN, twenty setup instructions and a first pulse at the rebase cursor
+       on a filtered channel, with no late event
+     - ``top_filter: run_setup_then_filtered_pulse``
+   * - A flux event behind a result fetch is late, muted and counted, and the
+       tail of the pulse before it runs on
+     - ``top_filter: late_event_on_filtered_lane``
+   * - An output clamp sets the SAT bit of its channel alone
+     - ``top_filter: saturation_through_filter``
+   * - New taps on a channel in its 1 us tail: the copy starts in the first
+       cycle that channel is settled and within its settle bound, while a
+       2 us tail on another channel runs on, and a commit of an XY amplitude
+       right after waits for no tail. FILTER_DIRTY and FILTER_SETTLING are
+       read before, during and after
+     - ``top_filter: commit_waits_for_dirty_tail``
+   * - Commits that enable and disable a filter show its settled value and
+       then ``x`` from ``S + 3``
+     - ``top_filter: enable_and_disable_commits``
+   * - An offset commit on a disabled channel shows from ``S + 3``, and a
+       commit that then enables its filter leaves the bus on the offset
+     - ``top_filter: offset_then_enable``
+   * - A COMMIT right behind a SECTION write starts its copy twelve cycles
+       after the write reaches the bank, and the new section plays
+     - ``top_filter: section_write_holds_the_copy``
+   * - CORE_RESET and ``rst_n`` while tails ring, with the flux bus checked
+       cycle by cycle and FILTER_SETTLING or FILTER_DIRTY read in the first
+       cycle after each reset, then a new run
+     - ``top_filter: core_reset_mid_tail``, ``block_reset_mid_tail``
+   * - STOP, an honoured SYNC and the HALT of a second program while two tails
+       ring leave the tails unchanged
+     - ``top_filter: stop_sync_and_halt_while_settling``
