@@ -949,6 +949,116 @@ tone synthesis. Host read data comes two cycles after the request, and the
 host path is reset by ``rst_n`` alone, because the envelopes stay open to the
 host through a core reset.
 
+Predistortion filter
+~~~~~~~~~~~~~~~~~~~~
+
+``rqc_flux_filter #(TAPS, SECTIONS)`` runs the block arithmetic of the
+specification on the four samples of a cycle. It registers the channel's
+words of DAC cycle ``C`` at the end of ``C - 5`` and has three stages behind
+that input register before the DAC register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - FIR and output
+     - Each section
+   * - ``C - 4``
+     - Differences ``d_p``, tap pairs ``H_j x + H_(j+1) x``
+     -
+   * - ``C - 3``
+     - FIR sum of the pairs
+     - Injection sums ``sum A_(4-i) d_i`` plus the carried
+       ``sum A_(8-i) d_i`` of ``C - 1``, the ``B d`` sums, and ``A_8``
+       times each half of ``L[C - 2]``
+   * - ``C - 2``
+     - FIR sum delayed
+     - ``L[C]`` from the two halves, the rounding constant, the injection
+       and the snap; ``C_p`` from ``B (L[C - 1] >>> 10)`` and the ``B d`` sums
+   * - ``C - 1``
+     - ``y = sat16(...)``, or ``sat16(O + w)`` with the offset of ``C - 1``
+       when disabled, into ``dac_data``
+     -
+
+The state loop is the only feedback. Its first cycle multiplies ``A_8`` by
+the low 16 bits and by the signed high 17 bits of the state, each about
+32 x 17, and its second adds the two products, the constant ``2^32 - 1`` for
+a negative state, and the injection shifted up by 16, keeps bits 64 to 32 and
+snaps the result to zero when it is small and both cycles' differences are
+zero. Because the loop takes two cycles and a state is stepped from the one
+two cycles back, the section holds two interleaved chains, ``L[C]`` in
+``state_reg`` and ``L[C - 1]`` in the products. The sums are taken modulo
+``2^65``, which loses nothing because ``|L| < 2^32``. The ``C_p`` sums keep
+only bits 47 to 16, and the injection sums only the 49 bits that reach the
+state.
+
+Each stage fits one multiply and one add. The widest are the injection sums,
+four 32 x 17 products and the carried sum in one tree, and the state sum,
+four operands of 65 bits and the snap test.
+
+**Gates.** Every register group sits behind its own ``rqc_clock_gate`` on the
+lane clock, and each gate's enable covers every edge that would change its
+group, so a shut gate never changes the result. Each gate is open while
+either reset is applied.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Registers
+     - Open while
+   * - Input
+     - ``x_reg``, history, differences, tap pairs, FIR sums, word flags
+     - Enabled and ``x_next`` is not four copies of the last sample, or
+       one of the six cycles after such a word, or a load
+   * - Delay
+     - ``w`` delay, offset copy
+     - ``w_next`` or the offset changes, and the three cycles after
+   * - Section input (one per section)
+     - Injection and ``B d`` sums
+     - The input gate is open and the section is on, a load, or the
+       section turns on or off
+   * - Section state (one per section)
+     - State, the two products, the ``C_p`` terms
+     - The section is on and the input gate is or was open in the last
+       cycle, either chain is not zero, a load, or the section turns on or
+       off
+   * - Output
+     - ``dac_data``, ``sat_pulse``, hold count, activity bits
+     - Any other gate is or was open in the last cycle, a hold count is
+       running, or the enable or a section switches
+
+While a tail decays under a constant input, only the section state gates
+and the output gate run. A section that is off, or a disabled filter, holds
+zero in every section register, and its multipliers see constant operands.
+The input stage is held while the filter is disabled. The settled value
+``sat16((D x + 2^13) >>> 14)`` has a multiplier of its own whose operand is
+zero outside a load or a core reset.
+
+**Load and reset.** A load in ``S + 2`` fills the history with the word in
+flight, which we form from ``w_reg`` and the offset copy of the cycle before
+(both hold that word because the channel is drained), and takes ``x_next``
+as the next word as usual. It clears the sections, the differences and every
+section register, and writes the settled value under the new taps into
+``dac_data``. The bus then holds that word for three more cycles, until the
+first word computed from the loaded history reaches the DAC register in
+``S + 6``. A core reset does the same in every cycle with ``x = O``, so after
+its last cycle ``E`` the history, and with it DAC cycle ``E + 5``, is ``O``.
+A block reset zeroes every register. With the filter disabled the core reset
+writes ``O`` to the bus and clears the ``w`` delay, as release 1.0 did.
+
+**Settled flag.** Each word entering ``x_reg`` gets two flags, flat (four equal
+samples) and steady (four copies of the sample before it), which travel with
+the word. In cycle ``C - 1`` the flags of DAC cycles ``C`` and ``C - 1`` are in
+stages 3 and 4 and that of ``C - 2`` in stage 5, and each section has
+``L[C]`` in ``state_reg`` and ``L[C - 1] != 0`` in ``nonzero_reg``, so the
+registered flag in ``C`` is the specification's settled state of DAC cycle
+``C``. The same steady flags give the snap its test for zero differences.
+
+Synthesized alone at full size (``make synth-module MODULE=rqc_flux_filter
+MODULE_LIST=rtl/rqc_flux.f``) the filter is about 100,000 cells, 3,543 of them
+registers (see the synthesis notes).
+
 Readout
 -------
 
