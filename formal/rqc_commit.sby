@@ -13,7 +13,8 @@ cover: depth 262
 cover: vcd off
 
 [engines]
-smtbmc bitwuzla
+bank: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 # The bank's clock-gate wrappers are read as built around the pass-every-edge

@@ -250,8 +250,6 @@ reason.
   accepts either, so the random programs would not catch a wrong order there.
 - The gate-level runs hold `test_mode` low. The pin is driven high only in
   the RTL test `make test-top_test_mode`.
-- On a heavily loaded machine the commit cover proof can reach its
-  ten-minute limit, because the proof tool's limit is wall time.
 - The flux filter loads its history from the word presented in the load
   cycle instead of the word in flight, so when a commit moves the offset of
   a dirty enabled channel the bus shows the new offset's settled value from
