@@ -414,6 +414,9 @@ Tone synthesis
      - ``tone_synth: back_to_back_trains``
    * - Cut pulses and pulses in consecutive cycles
      - ``tone_synth: cut_pulses``, ``pulses_in_consecutive_cycles``
+   * - No bank reads the word it read in the cycle before, which its output
+       still holds (checker ``a_no_repeat_read``, in every case)
+     - ``tone_synth: back_to_back_trains``, ``tone_synth8``, ``top``
    * - Within 2 LSB of the double-precision sum
      - ``tone_synth: two_lsb_of_double``, ``tone_synth8: two_lsb_of_double``
    * - SFDR of at least 84 dBc over 8,192 points

@@ -148,11 +148,15 @@ module rqc_tone_player #(
 
   reg [1:0] std_cs_reg;
   reg [ADDR_W-1:0] std_addr_reg[0:1];
+  reg [1:0] out_valid_reg;
+  reg [ADDR_W-1:0] tag_now_reg[0:1];
+  reg [ADDR_W-1:0] tag_hold_reg[0:1];
   wire [6:0] sel_bank0 = SEL_BANK0[6:0];
   wire [6:0] sel_bank1 = SEL_BANK1[6:0];
   wire [1:0] host_hit = {lmem_req && (lmem_sel == sel_bank1), lmem_req && (lmem_sel == sel_bank0)};
 
   reg [1:0] new_want;
+  reg [1:0] new_held;
   reg [ADDR_W-1:0] new_addr[0:1];
   reg [1:0] prefetch_cs;
   reg [1:0] std_cs_next;
@@ -175,14 +179,23 @@ module rqc_tone_player #(
       new_addr[new_last_word[0]] = new_last_word[WORD_W-1:1];
     end
     for (b = 0; b < 2; b = b + 1) begin
-      prefetch_cs[b]   = new_want[b] && !std_cs_reg[b] && !host_hit[b];
-      std_cs_next[b]   = 1'b0;
+      // A new pulse often starts in the word the running pulse has just read.
+      // We skip the read when the bank shows that word or reads it now, and
+      // the select stage finds it by its tag as usual.
+      new_held[b] = std_cs_reg[b] ? (std_addr_reg[b] == new_addr[b]) :
+          (out_valid_reg[b] && !host_hit[b] && (tag_now_reg[b] == new_addr[b]));
+      new_want[b] = new_want[b] && !new_held[b];
+      prefetch_cs[b] = new_want[b] && !std_cs_reg[b] && !host_hit[b];
+      std_cs_next[b] = 1'b0;
       std_addr_next[b] = {ADDR_W{1'b0}};
       if (new_want[b] && !prefetch_cs[b]) begin
         std_cs_next[b]   = 1'b1;
         std_addr_next[b] = new_addr[b];
       end
-      if (old_read && old_last_word[0] == b[0]) begin
+      // The cut pulse's next word is not read again when it is the new
+      // pulse's first word, which the prefetch reads now.
+      if (old_read && old_last_word[0] == b[0] &&
+          !(prefetch_cs[b] && new_addr[b] == old_last_word[WORD_W-1:1])) begin
         std_cs_next[b]   = 1'b1;
         std_addr_next[b] = old_last_word[WORD_W-1:1];
       end
@@ -269,8 +282,6 @@ module rqc_tone_player #(
   // and then by the next pulse's prefetch before its own second cycle plays.
   reg [DATA_W-1:0] hold_word_reg [0:1];
   reg [DATA_W-1:0] older_word_reg[0:1];
-  reg [ADDR_W-1:0] tag_now_reg   [0:1];
-  reg [ADDR_W-1:0] tag_hold_reg  [0:1];
 
   always @(posedge lane_clk) begin
     for (tag_bank = 0; tag_bank < 2; tag_bank = tag_bank + 1) begin
@@ -281,6 +292,15 @@ module rqc_tone_player #(
         tag_now_reg[tag_bank]  <= bank_addr[tag_bank];
         tag_hold_reg[tag_bank] <= tag_now_reg[tag_bank];
       end
+    end
+  end
+
+  // Bank output holds a word the player read
+  always @(posedge lane_clk) begin
+    if (!core_rst_n) begin
+      out_valid_reg <= 2'b00;
+    end else begin
+      out_valid_reg <= (out_valid_reg | bank_cs) & ~host_hit;
     end
   end
 

@@ -116,6 +116,13 @@ module rqc_tone_player_chk (
         read_due_addr, b[0], select_live_reg, select_word_reg
     ))
     else $error("tone player: bank %0d read a word that no position takes", b);
+
+    // The RAM output still holds the word read in the cycle before
+    a_no_repeat_read :
+    assert property (@(posedge lane_clk) disable iff (!core_rst_n)
+        read_last && bank_cs[b] && !bank_we[b] && !host_hit[b] |->
+        (b ? bank_addr_1 : bank_addr_0) != read_last_addr)
+    else $error("tone player: bank %0d read the word of the cycle before again", b);
   end
 
   // The host only reaches the banks while nothing plays

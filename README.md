@@ -237,9 +237,6 @@ reason.
   top-level tests (`stop_meets_halt`, `record_read_meets_arrival`) take their
   reference cycle from an internal signal, and the read timing is tested on
   RECORD_HI only.
-- The tone player sometimes reads the same envelope word in two cycles in a
-  row. Both reads are used, so the bank-select assertion holds, but one is
-  redundant and costs power.
 - The gate-level Bell-state copy compares the scratchpad's words 0 and 1
   only, because the rest are never written and stay unknown at gate level.
   Synthesis of a reduced top turns registers that no tone drives into
