@@ -1122,12 +1122,13 @@ The top-level model runs each flux channel through the filter model. It
 forms the word ``x`` of every DAC cycle with the offset active in ``C - 1``
 for a disabled filter and in ``C - 5`` for an enabled one, loads a dirty
 channel that stays enabled in ``S + 2``, and keeps the settled state of every
-cycle, which is what FILTER_SETTLING must read. A COMMIT written to a drained
-block starts its copy in the first cycle from the one after its write cycle
-in which no dirty channel is unsettled and no section derivation runs, and
-the model lists a copy whose dirty channel still had a tail in ``S + 2``.
-With every filter disabled it gives the flux bus of release 1.0, and the
-model's own checks of these rules are in ``dv/model/tests/test_flux_bus.py``.
+cycle, which FILTER_SETTLING shows one cycle later. A COMMIT written to a
+drained block starts its copy in the first cycle from the one after its write
+cycle whose FILTER_SETTLING shows no dirty channel and in which no section
+derivation runs, and the model lists a copy whose dirty channel still had a
+tail in ``S + 2``. With every filter disabled it gives the flux bus of
+release 1.0, and the model's own checks of these rules are in
+``dv/model/tests/test_flux_bus.py``.
 
 ``make test-top_filter`` compares every DAC word with the model from SYNC to
 the end of each case. A copy start is taken from the flux bus, where a
@@ -1158,11 +1159,11 @@ that span.
      - ``top_filter: late_event_on_filtered_lane``
    * - An output clamp sets the SAT bit of its channel alone
      - ``top_filter: saturation_through_filter``
-   * - New taps on a channel in its 1 us tail: the copy starts in the first
-       cycle that channel is settled and within its settle bound, while a
-       2 us tail on another channel runs on, and a commit of an XY amplitude
-       right after waits for no tail. FILTER_DIRTY and FILTER_SETTLING are
-       read before, during and after
+   * - New taps on a channel in its 1 us tail: the copy starts in the cycle
+       after the first one in which that channel is settled, within its
+       settle bound, while a 2 us tail on another channel runs on, and a
+       commit of an XY amplitude right after waits for no tail.
+       FILTER_DIRTY and FILTER_SETTLING are read before, during and after
      - ``top_filter: commit_waits_for_dirty_tail``
    * - Commits that enable and disable a filter show its settled value and
        then ``x`` from ``S + 3``

@@ -14,6 +14,8 @@ DISABLED_OFFSET_DELAY = 1
 ENABLED_OFFSET_DELAY = 5
 # Cycles in which the bank derives a section's coefficients after a SECTION write
 SECTION_DERIVE = 11
+# FILTER_SETTLING, the commit wait and the lane clock see the settled state of the cycle before
+SETTLING_LAG = 1
 
 # Calibration window offsets
 FILTER_BASE = 0x200

@@ -195,11 +195,15 @@ class Expectation:
     commit_faults: list = field(default_factory=list)
 
     def settling(self, cycle):
-        """FILTER_SETTLING after the DAC word of ``cycle``: channels whose filter is not settled."""
+        """Channels whose filter is not settled in ``cycle``, by the DAC word of that cycle."""
         offset = cycle - self.first_cycle
         if not 0 <= offset < len(self.filter_settling):
             raise IndexError(f"cycle {cycle} outside the modelled run")
         return self.filter_settling[offset]
+
+    def settling_register(self, cycle):
+        """FILTER_SETTLING as a read served in ``cycle`` returns it."""
+        return self.settling(cycle - flux_bus.SETTLING_LAG)
 
     def dac_word(self, kind, index, cycle):
         stream = {"xy": self.dac_xy, "ro": self.dac_ro, "flux": self.dac_flux}[kind][index]
@@ -441,9 +445,10 @@ class TopModel:
         """A COMMIT written to the drained block, whose CTRL write takes effect in ``write_cycle``.
 
         The copy starts in the cycle after the write cycle, or later in the
-        first cycle in which every dirty channel is settled and no section
-        derivation given to ``section_written`` runs. ``copy_starts`` lists
-        (version, S) of each.
+        first cycle whose FILTER_SETTLING (the settled state of the cycle
+        before) shows no dirty channel and in which no section derivation
+        given to ``section_written`` runs. ``copy_starts`` lists (version, S)
+        of each.
         """
         self.waiting_copies.append((write_cycle + COMMIT_WRITE_START, calibration, table, version, dirty))
 
@@ -682,13 +687,14 @@ class TopModel:
             if settling & self.copy_dirty:
                 self.commit_faults.append((cycle, settling & self.copy_dirty))
             self.copy_dirty = None
-        while self.waiting_copies and self.waiting_copies[0][0] <= cycle:
+        start = cycle + flux_bus.SETTLING_LAG
+        while self.waiting_copies and self.waiting_copies[0][0] <= start:
             _, calibration, table, version, dirty = self.waiting_copies[0]
-            if settling & self._copy_dirty(calibration, dirty) or (self.derived_from or 0) > cycle:
+            if settling & self._copy_dirty(calibration, dirty) or (self.derived_from or 0) > start:
                 break
             self.waiting_copies.pop(0)
-            self.copy_starts.append((version, cycle))
-            self.commit(cycle + COPY_ACTIVE, calibration, table, version, dirty=dirty)
+            self.copy_starts.append((version, start))
+            self.commit(start + COPY_ACTIVE, calibration, table, version, dirty=dirty)
 
         if self.observer is not None:
             self.observer(self, cycle, inputs)

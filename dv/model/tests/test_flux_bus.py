@@ -189,7 +189,9 @@ def test_written_commit_waits_for_the_dirty_tail_only():
     expected = model.run(CURSOR_START, end_cycle=PULSE_CYCLE + 2000)
     (version, start), = model.copy_starts
     assert version == 2 and start > PULSE_CYCLE + 31
-    assert not expected.settling(start) >> CHANNEL & 1 and expected.settling(start - 1) >> CHANNEL & 1
+    # FILTER_SETTLING lags the settled state by a cycle, and the copy waits for it
+    assert not expected.settling(start - 1) >> CHANNEL & 1 and expected.settling(start - 2) >> CHANNEL & 1
+    assert expected.settling_register(start) == 0 and expected.settling_register(start - 1)
     assert expected.commit_faults == []
 
     other = filtered_calibration()

@@ -162,9 +162,6 @@ class FilterBlock(review.Block):
 
     # Filter registers
 
-    async def write_filter(self, calibration, channel):
-        await self.host.load_filters(calibration, [channel])
-
     async def write_register(self, calibration, channel, offset):
         """One filter register of a channel (``flux_bus.TAPS_LO``, for example) in a single beat."""
         address = flux_bus.filter_offset(channel) + offset
@@ -184,16 +181,17 @@ class FilterBlock(review.Block):
         """The read against the model over the cycles in which it can have been served.
 
         A read of the calibration window reaches the bank in the third cycle
-        after its AR beat, so the register holds the settled state of a DAC
-        cycle between that and the cycle the data returns. Only channels
-        whose bit is the same over that span are compared.
+        after its AR beat when nothing holds the register bus, and later
+        otherwise, so it is served between that cycle and the cycle its data
+        returns. Only channels whose bit is the same over that span are
+        compared.
         """
         value, accepted, returned = read
         if accepted is None:
             self.faults.add(f"{label}: no AR beat seen for the FILTER_SETTLING read")
             return
         cycles = range(self.bench.timebase_cycle(accepted + 3), self.bench.timebase_cycle(returned) + 1)
-        masks = [expected.settling(cycle) for cycle in cycles]
+        masks = [expected.settling_register(cycle) for cycle in cycles]
         stable = ~0
         for mask in masks:
             stable &= ~(mask ^ masks[0])

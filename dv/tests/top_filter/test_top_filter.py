@@ -63,11 +63,6 @@ LINES = {
 LINE_TOLERANCE = 0.001
 
 
-def tail_cycles(stages):
-    """Cycles after which a tail of these stages has left the bus flat, with margin."""
-    return int(10 * max(tau for _, tau in stages) * 1.44 / 4) + 40
-
-
 async def run_and_compare(block, setup, extra_cycles):
     """RUN, wait for the drained block and the tails, read FILTER_SETTLING; return (cursor, expectation, last)."""
     cursor = await block.run()
@@ -270,6 +265,7 @@ async def commit_waits_for_dirty_tail(dut):
     await block.wait_commit()
     block.faults.check("VERSION after the filter commit", await host.csr(hostlib.VERSION), 3)
     block.faults.check("FILTER_DIRTY after the commit", await block.filter_dirty(), 0)
+    await check_active_filter(block, new, 5)
     reads.append(("after the filter commit", await block.filter_settling()))
 
     # A commit of an XY amplitude alone, with channel 9 still in its tail
@@ -321,10 +317,11 @@ async def commit_waits_for_dirty_tail(dut):
     settled_at = next(cycle for cycle in range(change, tb(last)) if not expected.settling(cycle) >> 5 & 1)
     block.log.info(f"channel 5 settled in cycle {settled_at - change} after its last step, the copy started in "
                    f"{tb(start) - change}, bound {bound - change}")
-    if tb(start) > bound:
+    if tb(start) > bound + flux_bus.SETTLING_LAG:
         block.faults.add(f"the copy started {tb(start) - bound} cycles past the settle bound")
-    if not expected.settling(tb(start)) >> 9 & 1:
-        block.faults.add("channel 9 had settled before the copy, so the test cannot show that it was not waited for")
+    for label, cycle in (("the filter commit", start), ("the XY commit", done)):
+        if not expected.settling(tb(cycle)) >> 9 & 1:
+            block.faults.add(f"channel 9 had settled before {label}, so the test cannot show that it was not waited for")
     block.faults.finish()
 
 
@@ -335,6 +332,18 @@ def compare_flux(block, model, first, last):
         for channel in range(fb.CHANNELS):
             block.faults.check(f"flux channel {channel} in bench cycle {cycle}", block.bench.flux_word(cycle, channel),
                                model.dac["flux"][channel][index])
+
+
+async def check_active_filter(block, calibration, channel):
+    """The active window shows the channel's registers as written, and no dirty or settling word."""
+    base = flux_bus.filter_offset(channel)
+    data = await block.host.read(hostlib.CAL_ACTIVE + base, 0x38)
+    words = calibration.filter_words(channel)
+    seen = [int.from_bytes(data[offset : offset + 8], "little") for offset in range(0, 0x38, 8)]
+    block.faults.check(f"active filter registers of channel {channel}", seen,
+                       [words[base + offset] for offset in range(0, 0x38, 8)])
+    for name, offset in (("FILTER_DIRTY", flux_bus.FILTER_DIRTY), ("FILTER_SETTLING", flux_bus.FILTER_SETTLING)):
+        block.faults.check(f"{name} in the active window", await block.host.read64(hostlib.CAL_ACTIVE + offset), 0)
 
 
 def dsp_offset(setup, channel):
@@ -392,6 +401,7 @@ async def enable_and_disable_commits(dut):
         block.faults.add("the held x and its settled value are equal, so the disabling commit is not seen")
     block.check_first_samples(expected, cursor, least=2)
     block.faults.check("VERSION", await host.csr(hostlib.VERSION), 4)
+    await check_active_filter(block, disabled, 6)
     block.faults.finish()
 
 

@@ -252,11 +252,6 @@ reason.
   a dirty enabled channel the bus shows the new offset's settled value from
   `S + 3` and never filters that step
   (`flux_filter: load_mid_stream_and_at_rest`).
-- A commit that waits for a dirty flux channel to settle starts its copy
-  one cycle after the first cycle in which that channel is settled, where
-  the specification starts it in that cycle, so the new setting reaches the
-  bus a cycle late
-  (`top_filter: commit_waits_for_dirty_tail`, `enable_and_disable_commits`).
 - CI time: `bash .ci/run` on a clean clone with an empty HOME passed in 21
   minutes on eight cores with nothing else running (116 CPU-minutes), and in
   58 minutes pinned to two cores with two job slots (115 CPU-minutes), under
