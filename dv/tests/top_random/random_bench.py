@@ -1,11 +1,13 @@
 """Bench for random programs: rst_n between programs, loading, host traffic and the comparison."""
 
+import copy
 import os
 import random
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top_power"))
 
 import cocotb  # noqa: E402
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge  # noqa: E402
@@ -15,6 +17,7 @@ import host as hostlib  # noqa: E402
 import random_program as generator  # noqa: E402
 from bench import TopBench  # noqa: E402
 from bench import FLUX_CHANNELS, RO_LINES, XY_LINES  # noqa: E402
+from flux_filters import FILTER_SETTLING, commit_filters, filter_channels  # noqa: E402
 from test_top import Faults, compare_dac, compare_registers  # noqa: E402
 from rqc_model import dsp  # noqa: E402
 from rqc_model.timeline import REBASE_LEAD  # noqa: E402
@@ -39,6 +42,8 @@ HOLD_CYCLES = 700
 REFUSE_MARGIN = 150
 # Simulated-time watchdog, per program
 WATCHDOG_US_PER_PROGRAM = 60
+# FILTER_SETTLING is compared with the model's state this many cycles either side of the read
+SETTLING_MARGIN = 8
 
 
 def program_seeds(count, first):
@@ -72,6 +77,7 @@ class RandomBlock:
         self.last_case = None
         self.compare_from = None
         self.reset_window = None
+        self.reset_continuation = {}
         self.activity = None
 
     async def restart(self):
@@ -149,7 +155,10 @@ class RandomBlock:
         await host.load_calibration(setup.calibration)
         await host.set_csr(hostlib.START_PC, setup.start_pc)
         await host.set_csr(hostlib.RECORD_CFG, setup.record_reserve)
-        self.faults.check(f"seed {case.seed}: VERSION after the commit", await host.commit(), setup.version)
+        version = await host.commit()
+        if filter_channels(setup.calibration):
+            version = await commit_filters(host, setup.calibration)
+        self.faults.check(f"seed {case.seed}: VERSION after the commits", version, setup.version)
         self.bench.bridge = PatternBridge(case.adc)
         await self.bench.sync(case.epoch)
         self.compare_from = self.bench.sync_cycle
@@ -204,10 +213,12 @@ class RandomBlock:
             "scratchpad": await host.read(hostlib.SCRATCHPAD, 4096),
             "last": last,
         }
+        before = self.bench.cycle
+        readback["settling"] = (await host.read64(FILTER_SETTLING), before, self.bench.cycle)
         readback["record_count_after"] = await host.read64(hostlib.RESULTS + hostlib.RECORD_COUNT)
         return readback
 
-    def expect(self, case, cursor, last, rebase=None):
+    def expect(self, case, cursor, last, rebase=None, settling_read=None):
         bench = self.bench
 
         def adc(timebase_cycle, line):
@@ -217,14 +228,20 @@ class RandomBlock:
         if case.follow:
             model = self.model
             if self.reset_window is not None:
-                model.core_reset(bench.timebase_cycle(self.reset_window[0]))
+                first, settled = (bench.timebase_cycle(cycle) for cycle in self.reset_window)
+                model.step_to(first)
+                self.reset_continuation = continuation(model, first, settled)
+                model.core_reset(first)
             model.clear_errors()
             model.load(case.setup)
         else:
             model = TopModel(case.setup, adc=adc, sync_cycle=case.epoch >> 2, rebase=rebase, tight_margin=TIGHT_MARGIN)
         self.model = model
         self.last_case = case
-        return model.run(cursor, end_cycle=bench.timebase_cycle(last))
+        end = bench.timebase_cycle(last)
+        if settling_read is not None:
+            end = max(end, bench.timebase_cycle(settling_read[2]) + SETTLING_MARGIN)
+        return model.run(cursor, end_cycle=end)
 
     def compare(self, case, expected, readback, popped=(), extra_errors=()):
         """Every DAC word, register, record, scratchpad word, error bit and counter."""
@@ -240,6 +257,7 @@ class RandomBlock:
         self.compare_counters(case, expected, readback, faults)
 
         faults.check("VERSION", readback["version"], case.setup.version)
+        self.compare_settling(expected, readback, faults)
         words = compare_registers(expected, readback, faults, extra_errors)
 
         records = [Record.decode(value) for value in list(popped) + readback["records"]]
@@ -282,11 +300,22 @@ class RandomBlock:
                     faults.check(f"readout line {line} in core reset, bench cycle {cycle}", bench.ro_word(cycle, line), expected.dac_word("ro", line, now))
                 for channel in range(FLUX_CHANNELS):
                     allowed = {expected.dac_word("flux", channel, now), expected.dac_word("flux", channel, before)}
+                    # a filtered channel would have gone on with its tail
+                    allowed.add(self.reset_continuation.get(now, {}).get(channel))
                     seen = bench.flux_word(cycle, channel)
                     if seen not in allowed:
                         faults.add(f"flux channel {channel} in core reset, bench cycle {cycle}: 0x{seen:016x}, expected one of {sorted(allowed)}")
             compare_dac(bench, expected, settled + 1, last, faults)
         self.compare_from = last + 1
+
+    def compare_settling(self, expected, readback, faults):
+        """FILTER_SETTLING after the run against the model's state near the cycles of the read."""
+        value, before, after = readback["settling"]
+        first = self.bench.timebase_cycle(before) - SETTLING_MARGIN
+        last = self.bench.timebase_cycle(after) + SETTLING_MARGIN
+        allowed = {expected.settling_register(cycle) for cycle in range(first, last + 1)}
+        if value not in allowed:
+            faults.add(f"FILTER_SETTLING 0x{value:04x}, the model shows {sorted(allowed)} around the read")
 
     def compare_counters(self, case, expected, readback, faults):
         """ERR_INFO, LATE_INFO with no late event, and the ACTIVITY words.
@@ -334,9 +363,28 @@ class RandomBlock:
             reported = poller.since_run(cursor)
             if reported is None:
                 self.faults.add(f"seed {case.seed}: REBASE never read CURSOR_START {cursor} with count 0 after RUN")
-        expected = self.expect(case, cursor, readback["last"], rebase=reported)
+        expected = self.expect(case, cursor, readback["last"], rebase=reported, settling_read=readback["settling"])
         self.compare(case, expected, readback, popped, extra)
         return expected
+
+
+def continuation(model, first, last):
+    """{timebase cycle: {channel: flux word}} of the drained block's filtered channels, had no reset come.
+
+    The block is drained, so each channel holds its word x and only a
+    filter's tail still moves. Copies of the channel and its output step on
+    from ``first`` to ``last``; the model itself is left untouched.
+    """
+    words = {}
+    channels = [channel for channel, output in enumerate(model.flux_out) if output.filter is not None]
+    copies = {channel: (copy.deepcopy(model.flux[channel]), copy.deepcopy(model.flux_out[channel]))
+              for channel in channels}
+    for cycle in range(first, last + 1):
+        words[cycle] = {}
+        for channel, (flux, output) in copies.items():
+            samples, word, _, _ = flux.step(None, offset=output.offset())
+            words[cycle][channel] = output.step(samples, word)[0]
+    return words
 
 
 class RebasePoller:

@@ -2,12 +2,17 @@
 
 import math
 import random
+import sys
 from dataclasses import dataclass, field
+from pathlib import Path
 
-from rqc_model import asm, dsp
-from rqc_model.asm import OpEntry
-from rqc_model.device import pack_adc_word
-from rqc_model.top import Calibration, Setup, TopModel
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top_power"))
+
+from flux_filters import random_setting, set_filter, setup_version  # noqa: E402
+from rqc_model import asm, dsp  # noqa: E402
+from rqc_model.asm import OpEntry  # noqa: E402
+from rqc_model.device import pack_adc_word  # noqa: E402
+from rqc_model.top import Calibration, Setup, TopModel  # noqa: E402
 
 # Loaded part of each lane memory, which every pulse and window stays inside
 TONE_SAMPLES = 64
@@ -44,6 +49,10 @@ DRIVE_OP = 0x13
 SINGLE_QUBIT_OPS = XY_OPS + (PHASE_OP,)
 
 ILLEGAL_WORD = 0x0E << 26
+
+# Channels whose predistortion filter a program enables, drawn from this
+# many; the rest keep the filter disabled
+FILTERED_CHANNELS = (0, 4)
 
 
 @dataclass
@@ -156,6 +165,12 @@ def _calibration(rng):
         cal.disc_sin[qubit] = int(round(32767 * math.sin(angle))) & 0xFFFF
         cal.disc_thr[qubit] = rng.randint(-40000, 40000) & 0xFFFFFFFF
     return cal
+
+
+def _filters(cal, rng):
+    """Enable the predistortion filter on a few random channels, with settings from the whole supported range."""
+    for channel in rng.sample(range(16), rng.randint(*FILTERED_CHANNELS)):
+        set_filter(cal, channel, *random_setting(rng))
 
 
 def _complex_envelope(rng, count, level):
@@ -555,6 +570,8 @@ def generate(seed, memories, scratchpad, blocks=None, weights=BLOCKS, rebase=Fal
     if previous is None:
         builder = ProgramBuilder(rng, _opcode_table(rng), rebase=rebase)
         calibration = _calibration(rng)
+        # a stream of its own, so the filters leave the rest of the case as it was
+        _filters(calibration, random.Random(f"{seed}-filters"))
     else:
         before, held, carried = previous
         builder = ProgramBuilder(rng, before.setup.opcode_table, rebase=rebase)
@@ -571,6 +588,7 @@ def generate(seed, memories, scratchpad, blocks=None, weights=BLOCKS, rebase=Fal
         flux_envelopes=memories.flux_envelopes,
         weights=memories.weights,
         scratchpad=dict(enumerate(scratchpad)),
+        version=setup_version(calibration),
     )
     epoch = rng.randrange(1 << 40) & ~3
     return Case(seed, setup, source, PatternAdc(seed), epoch, builder.windows, builder.blocks, rebase)
