@@ -4,7 +4,7 @@ import bisect
 import os
 import random
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 TESTS = Path(__file__).resolve().parents[1]
@@ -19,6 +19,7 @@ import programs  # noqa: E402
 from bench import XY_LINES  # noqa: E402
 from bridge import DeviceBridge  # noqa: E402
 from commit_check import (  # noqa: E402
+    DISABLED,
     MEASURE_OP,
     MEASURE_WAIT,
     PULSE_OP,
@@ -26,15 +27,17 @@ from commit_check import (  # noqa: E402
     READOUT_QUBITS,
     WINDOW_DELAY,
     WINDOW_LENGTH,
+    flux_envelope,
     frequency_word,
     random_version,
 )
+from flux_filters import FILTER_DIRTY, FILTER_SETTLING  # noqa: E402
 from test_top import adc_source, compare_dac  # noqa: E402
 from test_top_review import EPOCH, Block, complex_bytes, drive_envelope  # noqa: E402
 from rqc_model import asm, dsp  # noqa: E402
 from rqc_model.asm import OpEntry  # noqa: E402
 from rqc_model.timeline import REBASE_LEAD  # noqa: E402
-from rqc_model.top import COPY_ACTIVE, Calibration, Record, Setup, TopModel  # noqa: E402
+from rqc_model.top import COMMIT_WRITE_START, COPY_ACTIVE, Calibration, Record, Setup, TopModel  # noqa: E402
 
 REBASE = 0x078
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -48,7 +51,8 @@ MIN_STOP_DELAY = 64
 MODES = ("running", "copy", "stopped", "halted")
 MODE_WEIGHTS = (6, 2, 1, 1)
 SHOT_GAP = 160
-WATCHDOG_US_PER_COMMIT = 12
+# A commit may wait for a 2 us tail, about 9,000 cycles
+WATCHDOG_US_PER_COMMIT = 40
 POP_INTERVAL = 120
 OPCODES = {"P": PULSE_OP, "M": MEASURE_OP}
 READOUT_SAMPLES = 32
@@ -71,13 +75,25 @@ COPY_LEAVE = 259
 # both of its windows have one
 RECORD_RESERVE = 2
 UNLIMITED_CREDITS = 1 << 30
+FLUX_SCALE = 0x4000
+# Cycles after FILTER_SETTLING clears before a COMMIT to a stopped block, so
+# that its copy starts in the cycle after the write
+SETTLED_MARGIN = 16
+SETTLE_BOUND = 8
+# Bring-up commits version 1 without filters and this one with them
+FIRST_VERSION = 2
 
 
 def commit_program(rng):
-    """Short shots in a loop: one random tone per XY line, then a measurement of qubits 0 and 8."""
+    """Short shots in a loop: one random qubit per XY line, XY and flux, then a measurement of qubits 0 and 8.
+
+    Returns the program and the flux channels it pulses.
+    """
     lines = [f"        ADDI    r5, r0, {SHOT_GAP}", f"        LSET    lc0, {SHOTS_PER_RUN // 4}", "body:"]
+    pulsed = set()
     for _ in range(4):
         mask = sum(1 << (4 * line + rng.randrange(4)) for line in range(XY_LINES))
+        pulsed |= {qubit for qubit in range(16) if mask >> qubit & 1}
         lines += [
             "        QBUNDLE 1, wait 32",
             f"          P     0x{mask:04x}",
@@ -87,13 +103,17 @@ def commit_program(rng):
             "        QSHOT",
         ]
     lines += ["        LOOP    lc0, body", "        HALT"]
-    return asm.assemble("\n".join(lines) + "\n", OPCODES)
+    return asm.assemble("\n".join(lines) + "\n", OPCODES), sorted(pulsed)
 
 
 def base_calibration(version):
     calibration = Calibration()
     calibration.tone_freq[:16] = version.tone_freq
     calibration.tone_amp[:16] = version.tone_amp
+    for channel in range(16):
+        calibration.flux_scale[channel] = FLUX_SCALE
+        calibration.flux_offset[channel] = (211 * channel - 1500) & 0xFFFF
+    version.apply_filters(calibration)
     for qubit in range(16):
         calibration.tone_freq[16 + qubit] = frequency_word(READOUT_FREQ.get(qubit, 0.1))
         calibration.tone_amp[16 + qubit] = 0x8000
@@ -136,6 +156,8 @@ class CommitBench(Block):
         self.copies = 0
         self.runs = []
         self.between = []
+        self.requests = []
+        self.pulsed = range(16)
 
     async def write_version(self, version):
         words = version.register_words()
@@ -143,15 +165,37 @@ class CommitBench(Block):
             await self.host.write64(hostlib.CAL_SHADOW + offset, words[offset])
         await self.host.write(hostlib.OPTABLE + 32 * PULSE_OP, version.pulse.to_bytes())
         await self.host.write(hostlib.OPTABLE + 32 * MEASURE_OP, version.measure.to_bytes())
+        # The copy before cleared every bit, so the bits are this version's writes
+        self.faults.check(f"FILTER_DIRTY after writing version {version.number}", await self.host.read64(FILTER_DIRTY),
+                          version.written)
+
+    async def wait_settled(self, channels):
+        """Wait until none of ``channels`` is settling; a COMMIT to a stopped block then starts its copy at once."""
+        for _ in range(2000):
+            if not await self.host.read64(FILTER_SETTLING) & channels:
+                await ClockCycles(self.dut.clk, SETTLED_MARGIN)
+                return
+            await ClockCycles(self.dut.clk, 16)
+        self.faults.add(f"channels 0x{channels:04x} never settled before a COMMIT")
 
     async def bring_up(self, program, first):
+        """Version 1 without filters, then version 2, ``first``, with them.
+
+        A commit loads a filter with the offset from before it, so filters
+        committed with the first offsets would start on a step. In a commit of
+        their own they start settled, as the model starts them.
+        """
         await self.bench.start()
         await self.host.load_program(program)
         calibration = base_calibration(first)
         await self.host.load_calibration(calibration)
-        await self.write_version(first)
+        plain = replace(first, number=1, filters=[DISABLED] * 16, written=0)
+        await self.write_version(plain)
         for tone in range(16):
             await self.host.write(hostlib.TONE_ENV + 0x2000 * tone, complex_bytes(self.envelope[:64]))
+        flux = b"".join((value & 0xFFFF).to_bytes(2, "little") for value in flux_envelope())
+        for channel in range(16):
+            await self.host.write(hostlib.FLUX_ENV + 0x1000 * channel, flux)
         readout = programs.readout_drive()
         for qubit in READOUT_QUBITS:
             await self.host.write(hostlib.TONE_ENV + 0x2000 * (16 + qubit), complex_bytes(readout))
@@ -159,7 +203,12 @@ class CommitBench(Block):
         await self.host.set_csr(hostlib.RECORD_CFG, RECORD_RESERVE)
         await self.host.set_csr(hostlib.CTRL, hostlib.CTRL_COMMIT)
         await self.commit_and_wait(1)
-        self.versions[1] = first
+        await self.write_version(first)
+        await self.host.set_csr(hostlib.CTRL, hostlib.CTRL_COMMIT)
+        await self.commit_and_wait(1)
+        self.faults.check("FILTER_DIRTY after the first commits", await self.host.read64(FILTER_DIRTY), 0)
+        self.versions[1] = plain
+        self.versions[FIRST_VERSION] = first
         areas = [1.0] * 16
         self.bench.bridge = DeviceBridge(calibration, EPOCH & ~3, areas, seed=SEED)
         await self.bench.sync(EPOCH)
@@ -249,7 +298,7 @@ class CommitBench(Block):
 
     async def one_commit(self, rng, number, mode):
         """New shadow values, a random wait and a commit in ``mode``; returns the mode taken and the copies."""
-        version = random_version(rng, number, self.versions[number - 1])
+        version = random_version(rng, number, self.versions[number - 1], self.pulsed)
         await self.write_version(version)
         delay = rng.randint(0, MAX_DELAY)
         if mode == "halted":
@@ -267,8 +316,11 @@ class CommitBench(Block):
         if between:
             await self.host.wait_drained()
             await self.end_run(mode == "stopped")
+            await self.wait_settled(version.written)
+            self.requests.append((number, self.bench.cycle))
             self.between.append((await self.commit_write_cycle(), number))
         else:
+            self.requests.append((number, self.bench.cycle))
             await self.host.set_csr(hostlib.CTRL, hostlib.CTRL_COMMIT)
         steps = 1
         self.versions[number] = version
@@ -305,16 +357,16 @@ async def random_commits(dut):
     """Random shadow values committed at random moments; every DAC word and record checked against the model."""
     rng = random.Random(f"{SEED}-commits")
     block = CommitBench(dut)
-    first = random_version(rng, 1)
-    program = commit_program(rng)
+    program, block.pulsed = commit_program(rng)
+    first = random_version(rng, FIRST_VERSION, pulsed=block.pulsed)
     await block.bring_up(program, first)
     await block.start_run()
     popper = cocotb.start_soon(block.pop_records())
 
     modes = {}
-    number = 2
+    number = FIRST_VERSION + 1
     made = 0
-    while number <= COMMITS + 1:
+    while number <= COMMITS + FIRST_VERSION:
         mode = MODES[made] if made < len(MODES) else rng.choices(MODES, weights=MODE_WEIGHTS)[0]
         made += 1
         mode, steps = await block.one_commit(rng, number, mode)
@@ -345,6 +397,8 @@ class CommitPlan:
     def __init__(self, block):
         self.block = block
         self.faults = block.faults
+        # Timebase cycle S of the copy that made each version
+        self.copy_starts = {}
         starts = [run.cursor for run in block.runs]
         self.shots = [{} for _ in block.runs]
         for index, record in enumerate(block.records):
@@ -385,7 +439,8 @@ class CommitPlan:
                 start = leave - COPY_LEAVE * copies
                 version = block.versions[after]
                 model.commit(start + COPY_ACTIVE, base_calibration(version), opcode_table(version), after,
-                             boundary=shot)
+                             boundary=shot, dirty=block.versions[before + 1].written)
+                self.copy_starts[before + 1] = start
             entries = None
             if run.stopped:
                 partial = first_shot + run.boundaries
@@ -398,8 +453,10 @@ class CommitPlan:
             first_shot += run.boundaries
         for write_cycle, number in block.between:
             version = block.versions[number]
-            model.commit_written(bench.timebase_cycle(write_cycle), base_calibration(version), opcode_table(version),
-                                 number)
+            start = bench.timebase_cycle(write_cycle) + COMMIT_WRITE_START
+            model.commit(start + COPY_ACTIVE, base_calibration(version), opcode_table(version), number,
+                         dirty=version.written)
+            self.copy_starts[number] = start
         return plans
 
     def pulse_after(self, cursor):
@@ -419,14 +476,16 @@ class CommitPlan:
 
 
 def commit_setup(block, program):
-    first = block.versions[1]
+    first = block.versions[FIRST_VERSION]
     envelopes = {tone: block.envelope for tone in range(16)}
     readout = programs.readout_drive() + [(0, 0)] * (dsp.ENV_SAMPLES - READOUT_SAMPLES)
     for qubit in READOUT_QUBITS:
         envelopes[16 + qubit] = readout
     weights = {qubit: block.weights + [(0, 0)] * (dsp.WEIGHT_SAMPLES - WINDOW_LENGTH) for qubit in READOUT_QUBITS}
+    flux = flux_envelope()
+    flux += [0] * (dsp.ENV_SAMPLES - len(flux))
     return Setup(program, opcode_table(first), base_calibration(first), tone_envelopes=envelopes,
-                 weights=weights, version=1)
+                 flux_envelopes={channel: flux for channel in range(16)}, weights=weights, version=FIRST_VERSION)
 
 
 def check_commits(block, program, last):
@@ -453,6 +512,7 @@ def check_commits(block, program, last):
         faults.add(f"cursors that no rebase of the specification gives: {rebase_faults[:4]}")
     if model.commits:
         faults.add(f"commits the model never reached: {sorted(model.commits)}")
+    check_filter_waits(block, plan, expected)
 
     compare_dac(bench, expected, bench.sync_cycle, last, faults)
     faults.check("records", block.records, model.records)
@@ -466,3 +526,30 @@ def check_commits(block, program, last):
                    f"{last - bench.sync_cycle + 1} cycles compared")
     if len(versions) < 2 or not model.pulses:
         faults.add("fewer than two versions or no pulse to check")
+
+
+def check_filter_waits(block, plan, expected):
+    """No copy starts while a channel it takes is settling, and some copies had to wait for one."""
+    bench = block.bench
+    faults = block.faults
+    if not hasattr(expected, "commit_faults"):
+        faults.add("the model gives no commit_faults, so the settle wait is not checked")
+        return
+    for cycle, mask in expected.commit_faults:
+        faults.add(f"a copy active from timebase cycle {cycle} took channels 0x{mask:04x} while their tails still ran")
+    asked, bound = [], []
+    for number, request in block.requests:
+        dirty = block.versions[number].written
+        start = plan.copy_starts.get(number)
+        if not dirty or start is None:
+            continue
+        if expected.settling(bench.timebase_cycle(request)) & dirty:
+            asked.append(number)
+        # a copy that starts within a lane depth of a written channel's settling waited for it
+        if any(expected.settling(start - back) & dirty for back in range(1, SETTLE_BOUND + 1)):
+            bound.append(number)
+    written = sum(1 for number, version in block.versions.items() if version.written and number > FIRST_VERSION)
+    block.log.info(f"{written} later versions wrote filter registers; a written channel was settling when versions "
+                   f"{asked} were asked for, and the copies of versions {bound} started as it settled")
+    if COMMITS >= len(MODES) * 2 and not bound:
+        faults.add("no copy waited for a settling channel, so the wait for dirty channels was not exercised")
