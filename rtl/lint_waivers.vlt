@@ -93,6 +93,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_calib_derive.v" -match "*'rounded'*"
 
 // Flux filter: low bits dropped by the specified rounding shifts of the state
 // loop, the section terms and the settled value
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_filter.v" -match "*'decay'[31:0]*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_filter.v" -match "*'term_sum'[15:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_section.v" -match "*'decay'[31:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_section.v" -match "*'term_sum'[15:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_filter.v" -match "*'settle_product'[13:0]*"

@@ -17,6 +17,7 @@ module rqc_flux_filter #(
     // active settings
     input  wire                     enable,
     input  wire [      TAPS*16-1:0] taps,
+    input  wire [             18:0] tap_sum,
     input  wire [     SECTIONS-1:0] section_on,
     input  wire [SECTIONS*8*32-1:0] coef_a,
     input  wire [SECTIONS*4*25-1:0] coef_b,
@@ -57,19 +58,13 @@ module rqc_flux_filter #(
   localparam integer PAIR_W = 33;
   localparam integer FIR_W = PAIR_W + log2_ceil(PAIRS);
   localparam integer SUM_W = FIR_W + log2_ceil(SECTIONS) + 1;
-  localparam integer TAP_SUM_W = SAMPLE_W + log2_ceil(TAPS);
+  localparam integer TAP_SUM_W = 19;
   localparam integer SETTLE_W = TAP_SUM_W + SAMPLE_W;
   localparam integer A_W = 32;
   localparam integer B_W = 25;
   localparam integer A_COUNT = 8;
   localparam integer B_COUNT = 4;
   localparam integer STATE_W = 33;
-  localparam integer DECAY_W = 65;
-  localparam integer HIGH_W = 49;
-  localparam integer LOW_W = 48;
-  localparam integer INJECT_W = 49;
-  localparam integer BD_W = 42;
-  localparam integer TERM_W = 48;
   localparam integer TERM_OUT_W = 32;
 
   // Pipeline depths
@@ -82,7 +77,6 @@ module rqc_flux_filter #(
   localparam integer HOLD_W = 2;
   localparam [HOLD_W-1:0] HOLD_CYCLES = 2'd3;
 
-  localparam signed [TERM_W-1:0] TERM_HALF = 48'sd32768;
   localparam signed [SUM_W-1:0] OUT_HALF = {{(SUM_W - 14) {1'b0}}, 1'b1, 13'd0};
   localparam signed [SETTLE_W-1:0] SETTLE_HALF = {{(SETTLE_W - 14) {1'b0}}, 1'b1, 13'd0};
   localparam [SAMPLE_W-1:0] DAC_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
@@ -116,14 +110,12 @@ module rqc_flux_filter #(
 
   // Word in flight at a load
   // The drained channel holds x = sat16(O + w) in every stage, with the
-  // offset of the cycles before the commit, which offset_seen_reg and w_reg
-  // still hold in the loading cycle. The input stage itself is held while the
-  // filter is disabled, so it cannot be used at an enabling commit.
-  wire [SCALED_W:0] load_level = {{2{offset_seen_reg[SAMPLE_W-1]}}, offset_seen_reg} +
-      {w_reg[SCALED_W-1], w_reg[SCALED_W-1:0]};
-  wire load_fits = (load_level[SCALED_W:SAMPLE_W-1] == {(SCALED_W - SAMPLE_W + 2) {load_level[SCALED_W]}});
-  wire [SAMPLE_W-1:0] load_sample = load_fits ? load_level[SAMPLE_W-1:0] :
-      (load_level[SCALED_W] ? DAC_MIN : DAC_MAX);
+  // offset of the cycles before the commit. The delay group keeps that word
+  // for position 0, because the input stage is held while the filter is
+  // disabled and cannot serve an enabling commit.
+  reg [SAMPLE_W-1:0] load_sample_reg;
+  reg load_clamped_reg;
+  wire [SAMPLE_W-1:0] load_sample = load_sample_reg;
   wire load_steady = (x_next == {POSITIONS{load_sample}});
 
   // Gate enables
@@ -131,7 +123,6 @@ module rqc_flux_filter #(
   reg [DELAY_DEPTH-1:0] act_delay_reg;
   wire input_en;
   wire delay_en;
-  wire [SECTIONS-1:0] section_in_en;
   wire [SECTIONS-1:0] section_state_en;
   wire output_en;
 
@@ -336,8 +327,15 @@ module rqc_flux_filter #(
   wire w_change = (w_next != w_reg) || (offset != offset_seen_reg);
   wire delay_clk;
 
-  localparam integer DELAY_GROUP_W = (DELAY_DEPTH + 1) * POSITIONS * SCALED_W + SAMPLE_W +
+  localparam integer DELAY_GROUP_W = (DELAY_DEPTH + 1) * POSITIONS * SCALED_W + 2 * SAMPLE_W + 1 +
       DELAY_DEPTH;
+
+  // Load word sat16(O + w) of position 0, ready for the next cycle
+  wire [SCALED_W:0] load_level = {{2{offset[SAMPLE_W-1]}}, offset} +
+      {w_next[SCALED_W-1], w_next[SCALED_W-1:0]};
+  wire load_fits = (load_level[SCALED_W:SAMPLE_W-1] == {(SCALED_W - SAMPLE_W + 2) {load_level[SCALED_W]}});
+  wire [SAMPLE_W-1:0] load_word = load_fits ? load_level[SAMPLE_W-1:0] :
+      (load_level[SCALED_W] ? DAC_MIN : DAC_MAX);
 
   reg [DELAY_GROUP_W-1:0] delay_group_next;
 
@@ -348,6 +346,8 @@ module rqc_flux_filter #(
       delay_group_next = {
         {(DELAY_DEPTH + 1) * POSITIONS * SCALED_W{1'b0}},
         offset,
+        offset,
+        1'b0,
         act_delay_reg[DELAY_DEPTH-2:0],
         1'b1
       };
@@ -358,6 +358,8 @@ module rqc_flux_filter #(
         w_delay_reg[0],
         w_delay_reg[1],
         offset,
+        load_word,
+        !load_fits,
         act_delay_reg[DELAY_DEPTH-2:0],
         w_change
       };
@@ -374,162 +376,47 @@ module rqc_flux_filter #(
   );
 
   always @(posedge delay_clk) begin
-    {w_reg, w_delay_reg[0], w_delay_reg[1], w_delay_reg[2], offset_seen_reg, act_delay_reg} <=
-        delay_group_next;
+    {w_reg,
+     w_delay_reg[0],
+     w_delay_reg[1],
+     w_delay_reg[2],
+     offset_seen_reg,
+     load_sample_reg,
+     load_clamped_reg,
+     act_delay_reg} <= delay_group_next;
   end
 
   // Sections
 
   reg ran_input_reg;
-  localparam integer IN_GROUP_W = 2 * INJECT_W + POSITIONS * BD_W;
-  localparam integer STATE_GROUP_W = STATE_W + HIGH_W + LOW_W + 2 + POSITIONS * TERM_OUT_W;
 
   wire [SECTIONS*POSITIONS*TERM_OUT_W-1:0] section_terms;
   wire [SECTIONS*STATE_W-1:0] section_states;
   wire [SECTIONS-1:0] section_nonzero;
   reg [SECTIONS-1:0] section_quiet;
 
+  wire section_clear = reset_any || load_now;
+
   genvar section;
   generate
     for (section = 0; section < SECTIONS; section = section + 1) begin : g_section
-
-      wire [A_COUNT*A_W-1:0] a_set = coef_a[section*A_COUNT*A_W+:A_COUNT*A_W];
-      wire [B_COUNT*B_W-1:0] b_set = coef_b[section*B_COUNT*B_W+:B_COUNT*B_W];
-
-      // Injection and B d sums of the differences (section input gate)
-      reg [INJECT_W-1:0] inject_reg;
-      reg [INJECT_W-1:0] carry_reg;
-      reg [POSITIONS*BD_W-1:0] bd_reg;
-
-      reg signed [INJECT_W-1:0] inject_sum;
-      reg signed [INJECT_W-1:0] carry_sum;
-      reg signed [BD_W-1:0] bd_sum;
-      reg [POSITIONS*BD_W-1:0] bd_now;
-      reg signed [INJECT_W-1:0] a_wide;
-      reg signed [INJECT_W-1:0] diff_inject;
-      reg signed [BD_W-1:0] b_wide;
-      reg signed [BD_W-1:0] diff_bd;
-      integer i;
-      integer p;
-      integer term_position;
-
-      always @(*) begin
-        inject_sum = $signed(carry_reg);
-        carry_sum  = {INJECT_W{1'b0}};
-        for (i = 0; i < POSITIONS; i = i + 1) begin
-          diff_inject = $signed({{(INJECT_W - DIFF_W) {diff_reg[i*DIFF_W+DIFF_W-1]}},
-                                 diff_reg[i*DIFF_W+:DIFF_W]});
-          a_wide = $signed({{(INJECT_W - A_W) {1'b0}}, a_set[(3-i)*A_W+:A_W]});
-          inject_sum = inject_sum + a_wide * diff_inject;
-          a_wide = $signed({{(INJECT_W - A_W) {1'b0}}, a_set[(7-i)*A_W+:A_W]});
-          carry_sum = carry_sum + a_wide * diff_inject;
-        end
-        for (p = 0; p < POSITIONS; p = p + 1) begin
-          bd_sum = {BD_W{1'b0}};
-          for (i = 0; i <= p; i = i + 1) begin
-            diff_bd = $signed({{(BD_W - DIFF_W) {diff_reg[i*DIFF_W+DIFF_W-1]}},
-                               diff_reg[i*DIFF_W+:DIFF_W]});
-            b_wide = $signed({{(BD_W - B_W) {b_set[(p-i)*B_W+B_W-1]}}, b_set[(p-i)*B_W+:B_W]});
-            bd_sum = bd_sum + b_wide * diff_bd;
-          end
-          bd_now[p*BD_W+:BD_W] = $unsigned(bd_sum);
-        end
-      end
-
-      wire [IN_GROUP_W-1:0] in_group_next =
-          (reset_any || load_now || !active[section]) ? {IN_GROUP_W{1'b0}} :
-          {inject_sum, carry_sum, bd_now};
-      wire in_clk;
-
-      assign section_in_en[section] = (input_en && active[section]) || reset_any || load_now ||
-          active_change[section];
-
-      rqc_clock_gate u_in_gate (
-          .clk    (lane_clk),
-          .en     (section_in_en[section]),
-          .test_en(test_mode),
-          .gclk   (in_clk)
+      rqc_flux_section u_section (
+          .lane_clk     (lane_clk),
+          .test_mode    (test_mode),
+          .clear        (section_clear),
+          .active       (active[section]),
+          .active_change(active_change[section]),
+          .input_en     (input_en),
+          .input_ran    (ran_input_reg),
+          .coef_a       (coef_a[section*A_COUNT*A_W+:A_COUNT*A_W]),
+          .coef_b       (coef_b[section*B_COUNT*B_W+:B_COUNT*B_W]),
+          .diff         (diff_reg),
+          .steady       (steady_reg[2] && steady_reg[3]),
+          .terms        (section_terms[section*POSITIONS*TERM_OUT_W+:POSITIONS*TERM_OUT_W]),
+          .state        (section_states[section*STATE_W+:STATE_W]),
+          .nonzero      (section_nonzero[section]),
+          .state_en     (section_state_en[section])
       );
-
-      always @(posedge in_clk) begin
-        {inject_reg, carry_reg, bd_reg} <= in_group_next;
-      end
-
-      // State loop (section state gate)
-      // The first loop cycle registers A_8 times each half of the state, and
-      // the second adds them with the rounding constant and the injection.
-      reg [STATE_W-1:0] state_reg;
-      reg [HIGH_W-1:0] high_reg;
-      reg [LOW_W-1:0] low_reg;
-      reg negative_reg;
-      reg nonzero_reg;
-      reg [POSITIONS*TERM_OUT_W-1:0] term_reg;
-
-      wire [A_W-1:0] a_eight = a_set[7*A_W+:A_W];
-      wire signed [DECAY_W-1:0] decay = $signed(
-          {high_reg, 16'd0}
-      ) + $signed(
-          {17'd0, low_reg}
-      ) + $signed(
-          {33'd0, {32{negative_reg}}}
-      ) + $signed(
-          {inject_reg, 16'd0}
-      );
-      wire [STATE_W-1:0] state_sum = decay[DECAY_W-1-:STATE_W];
-      wire state_small = (state_sum[STATE_W-1:14] == {(STATE_W - 14) {1'b0}}) ||
-          ((state_sum[STATE_W-1:14] == {(STATE_W - 14) {1'b1}}) && (|state_sum[13:0]));
-      wire snap = steady_reg[2] && steady_reg[3] && state_small;
-
-      wire signed [HIGH_W-1:0] a_high = $signed({{(HIGH_W - A_W) {1'b0}}, a_eight});
-      wire signed [HIGH_W-1:0] state_high = $signed(
-          {{(HIGH_W - STATE_W + 16) {state_reg[STATE_W-1]}}, state_reg[STATE_W-1:16]}
-      );
-      wire signed [HIGH_W-1:0] high_now = a_high * state_high;
-      wire [LOW_W-1:0] low_now = {{(LOW_W - A_W) {1'b0}}, a_eight} *
-          {{(LOW_W - 16) {1'b0}}, state_reg[15:0]};
-
-      // Term C_p = (B_(p+1) (L >>> 10) + 2^6 bd_p + 2^15) >>> 16
-      reg [POSITIONS*TERM_OUT_W-1:0] term_now;
-      reg signed [TERM_W-1:0] term_sum;
-      reg signed [TERM_W-1:0] b_term;
-      wire signed [TERM_W-1:0] state_term = $signed(
-          {{(TERM_W - STATE_W + 10) {state_reg[STATE_W-1]}}, state_reg[STATE_W-1:10]}
-      );
-
-      always @(*) begin
-        for (term_position = 0; term_position < POSITIONS; term_position = term_position + 1) begin
-          b_term = $signed({{(TERM_W - B_W) {b_set[term_position*B_W+B_W-1]}},
-                            b_set[term_position*B_W+:B_W]});
-          term_sum = b_term * state_term + $signed({bd_reg[term_position*BD_W+:BD_W], 6'd0}) +
-              TERM_HALF;
-          term_now[term_position*TERM_OUT_W+:TERM_OUT_W] = term_sum[TERM_W-1-:TERM_OUT_W];
-        end
-      end
-
-      wire [STATE_GROUP_W-1:0] state_group_next =
-          (reset_any || load_now || !active[section]) ? {STATE_GROUP_W{1'b0}} :
-          {snap ? {STATE_W{1'b0}} : state_sum, high_now, low_now, state_reg[STATE_W-1],
-           |state_reg, term_now};
-      wire state_clk;
-
-      assign section_state_en[section] = (active[section] && (input_en || ran_input_reg)) ||
-          (|state_reg) || nonzero_reg || reset_any || load_now || active_change[section];
-
-      rqc_clock_gate u_state_gate (
-          .clk    (lane_clk),
-          .en     (section_state_en[section]),
-          .test_en(test_mode),
-          .gclk   (state_clk)
-      );
-
-      always @(posedge state_clk) begin
-        {state_reg, high_reg, low_reg, negative_reg, nonzero_reg, term_reg} <= state_group_next;
-      end
-
-      assign section_terms[section*POSITIONS*TERM_OUT_W+:POSITIONS*TERM_OUT_W] =
-          active[section] ? term_reg : {POSITIONS * TERM_OUT_W{1'b0}};
-      assign section_states[section*STATE_W+:STATE_W] = state_reg;
-      assign section_nonzero[section] = nonzero_reg;
     end
   endgenerate
 
@@ -569,21 +456,11 @@ module rqc_flux_filter #(
   end
 
   // Settled value of a load, sat16((D x + 2^13) >>> 14)
-  // The operand is held at zero outside a load, so the multiplier only
-  // switches when it is used.
-  reg signed [TAP_SUM_W-1:0] tap_sum;
-  integer sum_tap;
-
-  always @(*) begin
-    tap_sum = {TAP_SUM_W{1'b0}};
-    for (sum_tap = 0; sum_tap < TAPS; sum_tap = sum_tap + 1) begin
-      tap_sum = tap_sum + $signed({
-        {(TAP_SUM_W - SAMPLE_W) {taps[sum_tap*SAMPLE_W+SAMPLE_W-1]}}, taps[sum_tap*SAMPLE_W+:SAMPLE_W]
-      });
-    end
-  end
-
-  wire [SAMPLE_W-1:0] settle_x = core_reset ? offset : load_sample;
+  // Both operands come from registers: D from the calibration bank and x from
+  // the load word or, in a core reset, the offset of the cycle before. The
+  // operand is held at zero outside a load, so the multiplier only switches
+  // when it is used.
+  wire [SAMPLE_W-1:0] settle_x = core_reset ? offset_seen_reg : load_sample;
   wire [SAMPLE_W-1:0] settle_operand = (enable && refill) ? settle_x : {SAMPLE_W{1'b0}};
   wire signed [SETTLE_W-1:0] settle_tap_sum = $signed(
       {{(SETTLE_W - TAP_SUM_W) {tap_sum[TAP_SUM_W-1]}}, tap_sum}
@@ -649,7 +526,7 @@ module rqc_flux_filter #(
       end
     end else if (refill) begin
       dac_next  = {POSITIONS{settle_value}};
-      sat_next  = !core_reset && (!settle_fits || !load_fits);
+      sat_next  = !settle_fits || (!core_reset && load_clamped_reg);
       hold_next = HOLD_CYCLES;
     end else if (hold_reg == {HOLD_W{1'b0}}) begin
       dac_next = y_word;

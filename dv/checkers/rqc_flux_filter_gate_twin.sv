@@ -3,11 +3,9 @@
 
 module rqc_flux_filter_gate_twin #(
     parameter int SECTIONS = 4,
-    parameter int INPUT_W = 1,
-    parameter int DELAY_W = 1,
-    parameter int OUTPUT_W = 1,
-    parameter int IN_W = 1,
-    parameter int STATE_W = 1
+    parameter int INPUT_W  = 1,
+    parameter int DELAY_W  = 1,
+    parameter int OUTPUT_W = 1
 ) (
     input logic                lane_clk,
     input logic                rst_n,
@@ -24,10 +22,12 @@ module rqc_flux_filter_gate_twin #(
     input logic                output_en,
     input logic                output_clk,
     input logic [OUTPUT_W-1:0] output_now,
-    input logic [OUTPUT_W-1:0] output_next,
-    input logic [SECTIONS-1:0] section_in_en,
-    input logic [SECTIONS-1:0] section_state_en
+    input logic [OUTPUT_W-1:0] output_next
 );
+
+  // Widths of a section's groups, fixed by the block arithmetic
+  localparam int IN_W = 2 * 49 + 4 * 42;
+  localparam int STATE_W = 33 + 49 + 48 + 2 + 4 * 32;
 
   wire reset = !rst_n || !core_rst_n;
 
@@ -70,17 +70,17 @@ module rqc_flux_filter_gate_twin #(
   // The section groups sit in the filter's generate blocks
   for (genvar k = 0; k < SECTIONS; k++) begin : g_section
     wire [IN_W-1:0] in_now = {
-      rqc_flux_filter.g_section[k].inject_reg,
-      rqc_flux_filter.g_section[k].carry_reg,
-      rqc_flux_filter.g_section[k].bd_reg
+      rqc_flux_filter.g_section[k].u_section.inject_reg,
+      rqc_flux_filter.g_section[k].u_section.carry_reg,
+      rqc_flux_filter.g_section[k].u_section.bd_reg
     };
     wire [STATE_W-1:0] state_now = {
-      rqc_flux_filter.g_section[k].state_reg,
-      rqc_flux_filter.g_section[k].high_reg,
-      rqc_flux_filter.g_section[k].low_reg,
-      rqc_flux_filter.g_section[k].negative_reg,
-      rqc_flux_filter.g_section[k].nonzero_reg,
-      rqc_flux_filter.g_section[k].term_reg
+      rqc_flux_filter.g_section[k].u_section.state_reg,
+      rqc_flux_filter.g_section[k].u_section.high_reg,
+      rqc_flux_filter.g_section[k].u_section.low_reg,
+      rqc_flux_filter.g_section[k].u_section.negative_reg,
+      rqc_flux_filter.g_section[k].u_section.nonzero_reg,
+      rqc_flux_filter.g_section[k].u_section.term_reg
     };
 
     rqc_gate_group_chk #(
@@ -89,9 +89,9 @@ module rqc_flux_filter_gate_twin #(
         .clk      (lane_clk),
         .rst_n    (rst_n),
         .test_mode(test_mode),
-        .en       (section_in_en[k]),
-        .gclk     (rqc_flux_filter.g_section[k].in_clk),
-        .request  (rqc_flux_filter.g_section[k].in_group_next != in_now || reset),
+        .en       (rqc_flux_filter.g_section[k].u_section.in_en),
+        .gclk     (rqc_flux_filter.g_section[k].u_section.in_clk),
+        .request  (rqc_flux_filter.g_section[k].u_section.in_group_next != in_now || reset),
         .words    ('{in_now})
     );
 
@@ -101,9 +101,9 @@ module rqc_flux_filter_gate_twin #(
         .clk      (lane_clk),
         .rst_n    (rst_n),
         .test_mode(test_mode),
-        .en       (section_state_en[k]),
-        .gclk     (rqc_flux_filter.g_section[k].state_clk),
-        .request  (rqc_flux_filter.g_section[k].state_group_next != state_now || reset),
+        .en       (rqc_flux_filter.g_section[k].u_section.state_en),
+        .gclk     (rqc_flux_filter.g_section[k].u_section.state_clk),
+        .request  (rqc_flux_filter.g_section[k].u_section.state_group_next != state_now || reset),
         .words    ('{state_now})
     );
   end
@@ -114,9 +114,7 @@ bind rqc_flux_filter rqc_flux_filter_gate_twin #(
     .SECTIONS(SECTIONS),
     .INPUT_W (INPUT_GROUP_W),
     .DELAY_W (DELAY_GROUP_W),
-    .OUTPUT_W(OUTPUT_GROUP_W),
-    .IN_W    (IN_GROUP_W),
-    .STATE_W (STATE_GROUP_W)
+    .OUTPUT_W(OUTPUT_GROUP_W)
 ) u_gate_twin (
     .lane_clk(lane_clk),
     .rst_n(rst_n),
@@ -129,7 +127,14 @@ bind rqc_flux_filter rqc_flux_filter_gate_twin #(
     .delay_en(delay_en),
     .delay_clk(delay_clk),
     .delay_now({
-      w_reg, w_delay_reg[0], w_delay_reg[1], w_delay_reg[2], offset_seen_reg, act_delay_reg
+      w_reg,
+      w_delay_reg[0],
+      w_delay_reg[1],
+      w_delay_reg[2],
+      offset_seen_reg,
+      load_sample_reg,
+      load_clamped_reg,
+      act_delay_reg
     }),
     .delay_next(delay_group_next),
     .output_en(output_en),
@@ -137,7 +142,5 @@ bind rqc_flux_filter rqc_flux_filter_gate_twin #(
     .output_now({
       dac_data, sat_pulse, hold_reg, ran_input_reg, ran_any_reg, enable_seen_reg, active_seen_reg
     }),
-    .output_next(output_group_next),
-    .section_in_en(section_in_en),
-    .section_state_en(section_state_en)
+    .output_next(output_group_next)
 );
