@@ -247,11 +247,6 @@ reason.
   accepts either, so the random programs would not catch a wrong order there.
 - The gate-level runs hold `test_mode` low. The pin is driven high only in
   the RTL test `make test-top_test_mode`.
-- The flux filter loads its history from the word presented in the load
-  cycle instead of the word in flight, so when a commit moves the offset of
-  a dirty enabled channel the bus shows the new offset's settled value from
-  `S + 3` and never filters that step
-  (`flux_filter: load_mid_stream_and_at_rest`).
 - CI time: `bash .ci/run` on a clean clone with an empty HOME passed in 21
   minutes on eight cores with nothing else running (116 CPU-minutes), and in
   58 minutes pinned to two cores with two job slots (115 CPU-minutes), under
