@@ -977,6 +977,8 @@ next against the model.
    * - UNRESOLVED
      - ``top_review: condition_at_deadline``,
        ``top_latency: conditional_active_reset``,
+       ``top_errors: two_unresolved_in_one_cycle`` (ERR_INFO of two in one
+       cycle, the older in a higher arm slot),
        ``top_errors: interrupt_of_other_rows`` (irq)
    * - DUP_QUBIT, REPLACED
      - ``top_errors: dup_qubit_and_replaced``
@@ -1061,9 +1063,8 @@ says it reaches ERR_INFO, and picks the winner of a cycle by its order.
 Issue's timing is not specified, so a DUP_QUBIT report can lie anywhere from
 issue's lower bound to the late limit of its bundle, and where the last one
 can fall on either side of the last lane report, both values are accepted.
-The specification takes the first in queue order of two unresolved events
-of one lane in one cycle, but the model does not rank them yet, so the test
-accepts either of their condition qubits.
+Of two unresolved events of one lane in one cycle the model takes the first
+in queue order, as the specification does.
 The start count of ACTIVITY counts the cycles in which the timeline hands the
 lane a pulse or window, dropped, late or muted ones included. The
 enabled-cycle count depends on gating and is only checked to be no smaller

@@ -197,15 +197,17 @@ module rqc_arm_stage #(
   end
 
   // Unresolved events this cycle
+  // Slots are reused lowest first, so the slot index says nothing about queue
+  // order. We report the unresolved slot with no older unresolved slot.
   reg [3:0] unresolved_count;
   reg [3:0] unresolved_qubit;
   always @(*) begin
     unresolved_count = 4'd0;
     unresolved_qubit = 4'd0;
-    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
       unresolved_count = unresolved_count + {3'd0, unresolved[i]};
-      if (unresolved[i]) begin
-        unresolved_qubit = unresolved_qubit_slot[i];
+      if (unresolved[i] && !(|(older_reg[i] & unresolved))) begin
+        unresolved_qubit = unresolved_qubit | unresolved_qubit_slot[i];
       end
     end
   end

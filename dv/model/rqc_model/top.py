@@ -535,18 +535,17 @@ class TopModel:
         """ERR_INFO values that the last report can have left; {0} with no report since rst_n.
 
         Lane reports have exact cycles and one wins a cycle by the
-        specification's order. It does not order two unresolved events of
-        one lane in one cycle, so either is accepted. Issue's timing is not
-        specified, so a DUP_QUBIT report is known only to lie in a span of
-        cycles. Issue works in program order, so only the last one can be
-        the final value.
+        specification's order. The timeline reports the events of a lane
+        and cycle in queue order, so the list position ranks two unresolved
+        events. Issue's timing is not specified, so a DUP_QUBIT report is
+        known only to lie in a span of cycles. Issue works in program order,
+        so only the last one can be the final value.
         """
         reports = list(self.info_events)
-        for report in self.timeline.reports:
+        for order, report in enumerate(self.timeline.reports):
             if report.name in INFO_TIMELINE:
                 rank = (0, report.lane, INFO_TIMELINE[report.name])
-                if report.name != "UNRESOLVED":
-                    rank += (report.qubit,)
+                rank += (order,) if report.name == "UNRESOLVED" else (report.qubit,)
                 reports.append((report.cycle + INFO_DELAY, rank, report.qubit | report.lane << 8))
         cycle = max((report[0] for report in reports), default=None)
         winners = set()

@@ -187,6 +187,56 @@ async def window_gap(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def two_unresolved_in_one_cycle(dut):
+    """Two unresolved events of one lane leave in one cycle: ERR_INFO takes the first in queue order."""
+    top = Top(dut)
+
+    # Seven phase updates fill XY line 0's arm stage until cycle C0 - 10, so the
+    # first conditional pulse takes the last slot and the second one the lowest
+    # slot after the group leaves. Both are decided in C0 - 5, before the
+    # windows on qubits 8 and 9 report. The second group swaps the conditions.
+    group = """
+            QBUNDLE 4, wait 400
+              PH90    0x0001
+              PH90    0x0002
+              PH90    0x0004
+              PH90    0x0008
+            QBUNDLE 4, wait 0
+              PH90    0x0001
+              PH90    0x0002
+              PH90    0x0004
+              MEAS    0x0300
+            QBUNDLE 2, wait 20
+              X90     0x0001 if q{}
+              X90     0x0002 if q{}
+    """
+    setup = setup_for(group.format(8, 9) + group.format(9, 8) + "HALT\n", weight_qubits=(8, 9))
+    await top.bring_up(setup)
+    host = top.host
+    before = await host.lane_counts()
+    cursor = await top.run()
+    base = cursor >> 2
+
+    # The first group has reported and the second is still queued
+    top.faults.check("ERR_INFO after q8 before q9", await err_info_at(top, base + 150), (8, 0))
+    middle = top.expect(setup, cursor, top.bench.cycle)
+    top.faults.check("model: ERR_INFO after q8 before q9", middle.err_info, {8})
+
+    last = await top.finish()
+    expected = top.expect(setup, cursor, last)
+    top.compare_dac(expected, top.run_cycle(cursor), last)
+    top.faults.check("model: ERR_INFO after q9 before q8", expected.err_info, {9})
+    top.faults.check("ERR_INFO after q9 before q8", await host.csr(hostlib.ERR_INFO), 9)
+    top.faults.check("model: pulses played", expected.pulses, [])
+    top.faults.check("model: unresolved events of lane 0", expected.unresolved_count[0], 4)
+    top.faults.check("ERR", sorted(await top.errors()), sorted(expected.errors))
+    top.check_counts("run", before, await host.lane_counts(), expected)
+    await top.check_results("results", expected)
+    await top.check_irq("two unresolved events in one cycle", "UNRESOLVED")
+    top.faults.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def saturation(dut):
     """SAT: four full-scale tones on one line and a flux pulse on a high offset clamp, flag their lines and clear by write."""
     top = Top(dut)

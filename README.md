@@ -242,9 +242,6 @@ reason.
   Synthesis of a reduced top turns registers that no tone drives into
   constants (13,654 bits at the Bell-state size), so such a netlist is more
   known after reset than the RTL.
-- When two unresolved events of one lane meet in one cycle, the
-  specification reports the first in queue order in ERR_INFO, but the model
-  accepts either, so the random programs would not catch a wrong order there.
 - The gate-level runs hold `test_mode` low. The pin is driven high only in
   the RTL test `make test-top_test_mode`.
 - CI time: `bash .ci/run` on a clean clone with an empty HOME passed in 21
