@@ -16,7 +16,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS ICGx1_ASAP7_75t_R_open.v rqc_clock_gate.v --top rqc_clock_gate
-read_slang -U SYNTHESIS rqc_ram_sp.v rqc_flux_filter.v rqc_flux_channel.v rqc_flux.v rqc_gate_flux_formal.sv --top rqc_gate_flux_formal
+read_slang -U SYNTHESIS rqc_ram_sp.v rqc_flux_section.v rqc_flux_filter.v rqc_flux_channel.v rqc_flux.v rqc_gate_flux_formal.sv --top rqc_gate_flux_formal
 hierarchy -top rqc_gate_flux_formal
 flatten
 prep -top rqc_gate_flux_formal
@@ -27,6 +27,7 @@ rtl/rqc_flat_top.vh
 rtl/rqc_clock_gate.v
 formal/ICGx1_ASAP7_75t_R_open.v
 rtl/rqc_ram_sp.v
+rtl/rqc_flux_section.v
 rtl/rqc_flux_filter.v
 rtl/rqc_flux_channel.v
 rtl/rqc_flux.v

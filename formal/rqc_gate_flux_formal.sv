@@ -43,6 +43,7 @@ module rqc_gate_flux_formal (
       .flux_offset     (offset),
       .filter_enable   (1'b0),
       .filter_taps     ('0),
+      .filter_tap_sum  ('0),
       .filter_on       ('0),
       .filter_coef_a   ('0),
       .filter_coef_b   ('0),

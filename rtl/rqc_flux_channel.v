@@ -27,6 +27,7 @@ module rqc_flux_channel #(
     // filter settings
     input  wire                     filter_enable,
     input  wire [      TAPS*16-1:0] filter_taps,
+    input  wire [             18:0] filter_tap_sum,
     input  wire [     SECTIONS-1:0] filter_on,
     input  wire [SECTIONS*8*32-1:0] filter_coef_a,
     input  wire [SECTIONS*4*25-1:0] filter_coef_b,
@@ -571,6 +572,7 @@ module rqc_flux_channel #(
       .test_mode (test_mode),
       .enable    (filter_enable),
       .taps      (filter_taps),
+      .tap_sum   (filter_tap_sum),
       .section_on(filter_on),
       .coef_a    (filter_coef_a),
       .coef_b    (filter_coef_b),

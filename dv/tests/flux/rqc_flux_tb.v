@@ -45,6 +45,7 @@ module rqc_flux_tb #(
   // with every filter disabled
   reg [CHANNELS-1:0] filter_enable = {CHANNELS{1'b0}};
   reg [CHANNELS*TAPS*16-1:0] filter_taps = {CHANNELS * TAPS * 16{1'b0}};
+  reg [CHANNELS*19-1:0] filter_tap_sum = {CHANNELS * 19{1'b0}};
   reg [CHANNELS*SECTIONS-1:0] filter_on = {CHANNELS * SECTIONS{1'b0}};
   reg [CHANNELS*SECTIONS*8*32-1:0] filter_coef_a = {CHANNELS * SECTIONS * 8 * 32{1'b0}};
   reg [CHANNELS*SECTIONS*4*25-1:0] filter_coef_b = {CHANNELS * SECTIONS * 4 * 25{1'b0}};
@@ -85,6 +86,7 @@ module rqc_flux_tb #(
       .flux_offset     (flux_offset),
       .filter_enable   (filter_enable),
       .filter_taps     (filter_taps),
+      .filter_tap_sum  (filter_tap_sum),
       .filter_on       (filter_on),
       .filter_coef_a   (filter_coef_a),
       .filter_coef_b   (filter_coef_b),
@@ -123,6 +125,7 @@ module rqc_flux_tb #(
       .flux_offset     (flux_offset),
       .filter_enable   (filter_enable),
       .filter_taps     (filter_taps),
+      .filter_tap_sum  (filter_tap_sum),
       .filter_on       (filter_on),
       .filter_coef_a   (filter_coef_a),
       .filter_coef_b   (filter_coef_b),
