@@ -826,7 +826,7 @@ filter (``rqc_flux_filter``), which owns the DAC register. ``TAPS`` and
      - ``flux_scale[CHANNELS*16]``, ``flux_offset[CHANNELS*16]``
    * - Filter
      - ``filter_enable[CHANNELS]``, ``filter_taps[CHANNELS*TAPS*16]``,
-       ``filter_on[CHANNELS*SECTIONS]``,
+       ``filter_tap_sum[CHANNELS*19]``, ``filter_on[CHANNELS*SECTIONS]``,
        ``filter_coef_a[CHANNELS*SECTIONS*8*32]``,
        ``filter_coef_b[CHANNELS*SECTIONS*4*25]``, ``filter_load[CHANNELS]``
    * - Memory
@@ -939,11 +939,13 @@ playing pulse, queued reads, the three channel stages after the plan and four
 more cycles for the samples in the filter's stages. It is high from
 ``E + 1`` up to and including the DAC cycle of the pulse's last plan, the
 same cycles as without a filter, because it feeds DRAINED and the commit
-drain. ``filter_settling[c]`` is the filter's
-``settled`` inverted and registered on ``clk``. The top ORs it into the flux
-lane's busy for the power manager, so the lane clock runs while a tail
-settles, but DRAINED and a commit that leaves the filter alone never wait
-for it.
+drain. It also covers the filter's five cycles after the last changed
+``x_next`` of a pulse, which the filter's ``settled`` flag does not see yet.
+``filter_settling[c]`` is the filter's ``settled`` inverted and registered
+on ``clk``, so it shows the state of the cycle before, as FILTER_SETTLING and
+the commit wait take it. The top ORs it into the flux lane's busy for the
+power manager, so the lane clock runs while a tail settles, but DRAINED and
+a commit that leaves the filter alone never wait for it.
 
 The held ``w`` and the pulse state are cleared by ``core_rst_n``. The filter
 sets the bus in either reset and at a load. ``sat_pulse[c]`` comes from the
