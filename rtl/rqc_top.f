@@ -41,6 +41,7 @@ rtl/rqc_tone_player.v
 rtl/rqc_tone_phase.v
 rtl/rqc_tone_mix.v
 rtl/rqc_tone_synth.v
+rtl/rqc_flux_section.v
 rtl/rqc_flux_filter.v
 rtl/rqc_flux_channel.v
 rtl/rqc_flux.v
