@@ -256,7 +256,8 @@ module rqc_commit_formal #(
   always_ff @(posedge clk) begin
     if (checking) begin
       a_filter_at_copy : assert (filter_values == filter_prev_reg || copy_index == INDEX_W'(2));
-      a_derived_before_copy : assert (!(copy_busy && dut.u_filter.deriving));
+      a_derived_before_copy :
+      assert (!(copy_busy && (dut.u_filter.deriving || dut.u_filter.derive_write)));
       a_dirty_cleared : assert (!copy_busy || dut.u_filter.dirty_reg == '0);
       a_load_at_copy : assert (filter_load == (copy_index == INDEX_W'(2) ? dirty_start_reg : '0));
       a_load_stage :

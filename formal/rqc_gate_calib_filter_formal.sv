@@ -18,11 +18,10 @@ module rqc_gate_calib_filter_formal (
 
   localparam int CHANNELS = `RQC_NUM_FLUX;
   localparam int SECTIONS = `RQC_FILTER_SECTIONS;
-  localparam int GROUP_W = 1 + `RQC_FILTER_TAPS *
-  `RQC_FILTER_TAP_W
-  + SECTIONS *
-      (`RQC_FILTER_POLE_W + `RQC_FILTER_GAIN_W + 7 * `RQC_FILTER_A_W + 4 * `RQC_FILTER_B_W);
-  localparam int OPERAND_W = `RQC_FILTER_POLE_W + `RQC_FILTER_GAIN_W + `RQC_FILTER_A_W;
+  localparam int TAPS_W = `RQC_FILTER_TAPS * `RQC_FILTER_TAP_W;
+  localparam int GROUP_W = 1 + TAPS_W + SECTIONS * `RQC_FILTER_SECTION_STORE_W;
+  localparam int SECTION_W = `RQC_FILTER_POLE_W + `RQC_FILTER_GAIN_W;
+  localparam int OPERAND_W = SECTION_W + `RQC_FILTER_A_W + `RQC_FILTER_POLE_W + 1 + `RQC_FILTER_B_W;
 
   // Unit under proof
   // verilator lint_off UNUSEDSIGNAL
@@ -73,11 +72,15 @@ module rqc_gate_calib_filter_formal (
     if (!started_reg) assume (!rst_n);
   end
 
-  // Derivation operands
+  // Derivation operands and result
   // The cell of this proof passes every edge, so a register whose gate was
   // shut must come out of that edge unchanged by itself.
   wire [OPERAND_W-1:0] operands = {
-    dut.u_derive.pole_reg, dut.u_derive.gain_reg, dut.u_derive.coef_reg
+    dut.u_derive.pole_reg,
+    dut.u_derive.gain_reg,
+    dut.u_derive.coef_reg,
+    dut.u_derive.factor_reg,
+    dut.u_derive.b_result_reg
   };
   logic [OPERAND_W-1:0] operands_reg;
   logic operand_pass_reg;

@@ -106,6 +106,7 @@ module rqc_calib_filter #(
   wire [3:0] b_write;
   wire [A_W-1:0] a_result;
   wire [B_W-1:0] b_result;
+  wire derive_write = |a_write || |b_write;
 
   rqc_calib_derive #(
       .TARGET_W(TARGET_W)
@@ -144,7 +145,7 @@ module rqc_calib_filter #(
           .wr_data        (wr_data),
           .byte_mask      (byte_mask),
           .section_new    (section_new),
-          .derive         (deriving && (derive_target[TARGET_W-1:2] == c)),
+          .derive         (derive_write && (derive_target[TARGET_W-1:2] == c)),
           .derive_section (derive_target[1:0]),
           .a_write        (a_write),
           .b_write        (b_write),

@@ -158,7 +158,7 @@ bind rqc_calib_filter_channel rqc_gate_group_chk #(
 );
 
 bind rqc_calib_derive rqc_gate_group_chk #(
-    .WIDTH(`RQC_FILTER_POLE_W + `RQC_FILTER_GAIN_W + `RQC_FILTER_A_W)
+    .WIDTH(2 * `RQC_FILTER_POLE_W + 1 + `RQC_FILTER_GAIN_W + `RQC_FILTER_A_W + `RQC_FILTER_B_W)
 ) u_operand_gate_twin (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -166,5 +166,5 @@ bind rqc_calib_derive rqc_gate_group_chk #(
     .en       (operand_en),
     .gclk     (operand_clk),
     .request  (start || busy_reg),
-    .words    ('{{pole_reg, gain_reg, coef_reg}})
+    .words    ('{{pole_reg, gain_reg, coef_reg, factor_reg, b_result_reg}})
 );

@@ -26,6 +26,7 @@ module rqc_commit_formal_twin #(
     input logic                       entry_match,
     input logic                       filter_write,
     input logic                       deriving,
+    input logic                       derive_write,
     input logic [FILTER_CHANNELS-1:0] dirty,
     input logic [FILTER_CHANNELS-1:0] filter_settling,
     input logic [       FILTER_W-1:0] filter_values,
@@ -194,7 +195,7 @@ module rqc_commit_formal_twin #(
   else $error("active filter settings changed outside the copy's first cycle");
 
   a_derived_before_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) copy_busy |-> !deriving)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) copy_busy |-> !deriving && !derive_write)
   else $error("derivation running during the copy");
 
   a_dirty_cleared :
@@ -251,6 +252,7 @@ bind rqc_calib_bank rqc_commit_formal_twin #(
 `endif
     .filter_write(u_filter.wr_en),
     .deriving(u_filter.deriving),
+    .derive_write(u_filter.derive_write),
     .dirty(u_filter.dirty_reg),
     .filter_settling(filter_settling),
     .filter_values({filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b}),
