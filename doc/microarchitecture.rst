@@ -760,10 +760,12 @@ meets the running pulse's next read in the same bank. Each bank keeps its last
 three words (RAM output and two hold registers, with their addresses), which
 covers a new pulse's first word being followed by the cut pulse's last read
 and the next pulse's first read before its second cycle plays. A bank never
-reads the same word in two cycles in a row. A new pulse's word that its bank
-already shows, or reads in the event cycle, is not read again, and neither is
-the cut pulse's next word when the prefetch reads it as the new pulse's first
-word. The select stage finds such a word by its tag like any other.
+reads the same word in two cycles in a row. A word that its bank already
+shows, or reads in that cycle, is not read again, whether a new pulse or the
+running one wants it, and neither is the running pulse's next word when the
+prefetch reads it for a new pulse. This happens around a cut, when the new
+pulse starts in or next to the word the cut pulse plays. The select stage
+finds such a word by its tag like any other.
 
 A bank is selected only for the host or for a word that a live position
 takes in the select stage, one cycle after a registered read and two after

@@ -157,7 +157,9 @@ module rqc_tone_player #(
 
   reg [1:0] new_want;
   reg [1:0] new_held;
+  reg [1:0] old_held;
   reg [ADDR_W-1:0] new_addr[0:1];
+  wire [ADDR_W-1:0] old_addr = old_last_word[WORD_W-1:1];
   reg [1:0] prefetch_cs;
   reg [1:0] std_cs_next;
   reg [ADDR_W-1:0] std_addr_next[0:1];
@@ -179,11 +181,14 @@ module rqc_tone_player #(
       new_addr[new_last_word[0]] = new_last_word[WORD_W-1:1];
     end
     for (b = 0; b < 2; b = b + 1) begin
-      // A new pulse often starts in the word the running pulse has just read.
-      // We skip the read when the bank shows that word or reads it now, and
-      // the select stage finds it by its tag as usual.
+      // Around a cut the two pulses often want the same word. We skip a read
+      // when the bank shows that word or reads it now, and the select stage
+      // finds it by its tag as usual. The envelopes cannot change meanwhile,
+      // because the host reaches them only while nothing plays.
       new_held[b] = std_cs_reg[b] ? (std_addr_reg[b] == new_addr[b]) :
           (out_valid_reg[b] && !host_hit[b] && (tag_now_reg[b] == new_addr[b]));
+      old_held[b] = std_cs_reg[b] ? (std_addr_reg[b] == old_addr) :
+          (out_valid_reg[b] && !host_hit[b] && (tag_now_reg[b] == old_addr));
       new_want[b] = new_want[b] && !new_held[b];
       prefetch_cs[b] = new_want[b] && !std_cs_reg[b] && !host_hit[b];
       std_cs_next[b] = 1'b0;
@@ -192,12 +197,12 @@ module rqc_tone_player #(
         std_cs_next[b]   = 1'b1;
         std_addr_next[b] = new_addr[b];
       end
-      // The cut pulse's next word is not read again when it is the new
-      // pulse's first word, which the prefetch reads now.
-      if (old_read && old_last_word[0] == b[0] &&
-          !(prefetch_cs[b] && new_addr[b] == old_last_word[WORD_W-1:1])) begin
+      // The running pulse's next word may also be the one the prefetch
+      // reads now for a new pulse
+      if (old_read && old_last_word[0] == b[0] && !old_held[b] &&
+          !(prefetch_cs[b] && new_addr[b] == old_addr)) begin
         std_cs_next[b]   = 1'b1;
-        std_addr_next[b] = old_last_word[WORD_W-1:1];
+        std_addr_next[b] = old_addr;
       end
     end
   end
