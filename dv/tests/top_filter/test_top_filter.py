@@ -407,7 +407,8 @@ async def enable_and_disable_commits(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def offset_then_enable(dut):
-    """An offset commit on a disabled channel, then a commit that enables its filter: no step on the bus."""
+    """An offset commit on a disabled channel, a commit that enables its filter with no step on the bus, then
+    an offset commit on the enabled channel, whose step the filter corrects from S + 7."""
     block = FilterBlock(dut)
     bench = block.bench
     host = block.host
@@ -429,19 +430,33 @@ async def offset_then_enable(dut):
     await block.wait_commit()
     read = await block.filter_settling()
     await ClockCycles(dut.clk, 300)
+
+    lowered = copy.deepcopy(enabled)
+    lowered.flux_offset[9] = -6000 & 0xFFFF
+    await host.write64(hostlib.CAL_SHADOW + 0x100 + 8 * 9, lowered.register_words()[0x100 + 8 * 9])
+    lower_write = await block.write_cycle(hostlib.CTRL, hostlib.CTRL_COMMIT)
+    await block.wait_commit()
+    await ClockCycles(dut.clk, 350)
     last = bench.cycle
 
-    # Offset active from S + 2 reaches the bus of a disabled channel in S + 3
+    # Offset active from S + 2 reaches the bus of a disabled channel in S + 3, and x of an enabled one in S + 7
     block.faults.check("bench cycle of the new offset", block.first_cycle_of(9, offset_write - 2, last, flat_word(8000)),
                        offset_write + 4)
-    steady = [cycle for cycle in range(offset_write + 4, last + 1) if bench.flux_word(cycle, 9) != flat_word(8000)]
+    steady = [cycle for cycle in range(offset_write + 4, lower_write + 8) if bench.flux_word(cycle, 9) != flat_word(8000)]
     block.faults.check("cycles off the offset after the enabling commit", steady[:4], [])
+    block.faults.check("first bench cycle off 8000 after the offset commit on the enabled channel",
+                       next((cycle for cycle in range(lower_write, last + 1) if bench.flux_word(cycle, 9) != flat_word(8000)),
+                            None), lower_write + 8)
     model = TopModel(setup, sync_cycle=bench.epoch >> 2)
-    model.commit(tb(offset_write) + 3, moved, setup.opcode_table, 3)
-    model.commit(tb(enable_write) + 3, enabled, setup.opcode_table, 4)
+    model.commit_written(tb(offset_write), moved, setup.opcode_table, 3)
+    model.commit_written(tb(enable_write), enabled, setup.opcode_table, 4)
+    model.commit_written(tb(lower_write), lowered, setup.opcode_table, 5)
     model.step_to(tb(last) + 1)
     compare_flux(block, model, bench.sync_cycle, last)
     block.faults.check("FILTER_SETTLING after the enabling commit", read[0], 0)
+    block.faults.check("model's copy starts", [bench.bench_cycle(cycle) for _, cycle in model.copy_starts],
+                       [offset_write + 1, enable_write + 1, lower_write + 1])
+    block.faults.check("flux word of channel 9 at the end", bench.flux_word(last, 9), flat_word(-6000))
     block.faults.finish()
 
 
