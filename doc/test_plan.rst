@@ -1169,8 +1169,9 @@ that span.
    * - Commits that enable and disable a filter show its settled value and
        then ``x`` from ``S + 3``
      - ``top_filter: enable_and_disable_commits``
-   * - An offset commit on a disabled channel shows from ``S + 3``, and a
-       commit that then enables its filter leaves the bus on the offset
+   * - An offset commit on a disabled channel shows from ``S + 3``, a
+       commit that then enables its filter leaves the bus on the offset, and
+       an offset commit on the enabled channel moves the bus from ``S + 7``
      - ``top_filter: offset_then_enable``
    * - A COMMIT right behind a SECTION write starts its copy twelve cycles
        after the write reaches the bank, and the new section plays
