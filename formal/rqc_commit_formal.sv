@@ -28,7 +28,7 @@ module rqc_commit_formal #(
   localparam int ACTIVE_W = `RQC_NUM_TONES * 48 + `RQC_NUM_FLUX * 32 + `RQC_NUM_QUBITS * 64;
   localparam int SECTIONS = `RQC_FILTER_SECTIONS;
   localparam int FILTER_W = FILTER_CHANNELS * (1 + `RQC_FILTER_TAPS * 16 + SECTIONS
-      + SECTIONS * 8 * `RQC_FILTER_A_W + SECTIONS * 4 * `RQC_FILTER_B_W);
+      + SECTIONS * 8 * `RQC_FILTER_A_W + SECTIONS * 4 * `RQC_FILTER_B_W + `RQC_FILTER_TAP_SUM_W);
 
   logic                                                  rb_cal_ack;
   logic                                                  copy_busy;
@@ -54,6 +54,7 @@ module rqc_commit_formal #(
   logic [FILTER_CHANNELS*SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a;
   logic [FILTER_CHANNELS*SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b;
   logic [                           FILTER_CHANNELS-1:0] filter_load;
+  logic [     FILTER_CHANNELS*`RQC_FILTER_TAP_SUM_W-1:0] filter_tap_sum;
 
   rqc_calib_bank #(
       .FILTER_CHANNELS(FILTER_CHANNELS)
@@ -91,7 +92,8 @@ module rqc_commit_formal #(
       .filter_on        (filter_on),
       .filter_coef_a    (filter_coef_a),
       .filter_coef_b    (filter_coef_b),
-      .filter_load      (filter_load)
+      .filter_load      (filter_load),
+      .filter_tap_sum   (filter_tap_sum)
   );
 
   // Start in reset
@@ -180,7 +182,7 @@ module rqc_commit_formal #(
     tone_freq, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr
   };
   wire [FILTER_W-1:0] filter_values = {
-    filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b
+    filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b, filter_tap_sum
   };
   wire start_rule = commit_pending && timeline_drained && (!core_running || issue_at_shot)
       && !filter_hold;

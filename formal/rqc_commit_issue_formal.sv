@@ -90,6 +90,7 @@ module rqc_commit_issue_formal (
   logic [`RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a;
   logic [`RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b;
   logic filter_load;
+  logic [`RQC_FILTER_TAP_SUM_W-1:0] filter_tap_sum;
   // verilator lint_on UNUSEDSIGNAL
 
   // Drained as the top level forms it, with the lanes and results free
@@ -133,7 +134,8 @@ module rqc_commit_issue_formal (
       .filter_on        (filter_on),
       .filter_coef_a    (filter_coef_a),
       .filter_coef_b    (filter_coef_b),
-      .filter_load      (filter_load)
+      .filter_load      (filter_load),
+      .filter_tap_sum   (filter_tap_sum)
   );
 
   // Start in reset

@@ -20,6 +20,7 @@ module rqc_gate_calib_filter_formal (
   localparam int SECTIONS = `RQC_FILTER_SECTIONS;
   localparam int TAPS_W = `RQC_FILTER_TAPS * `RQC_FILTER_TAP_W;
   localparam int GROUP_W = 1 + TAPS_W + SECTIONS * `RQC_FILTER_SECTION_STORE_W;
+  localparam int ACTIVE_W = GROUP_W + `RQC_FILTER_TAP_SUM_W;
   localparam int SECTION_W = `RQC_FILTER_POLE_W + `RQC_FILTER_GAIN_W;
   localparam int OPERAND_W = SECTION_W + `RQC_FILTER_A_W + `RQC_FILTER_POLE_W + 1 + `RQC_FILTER_B_W;
 
@@ -34,6 +35,7 @@ module rqc_gate_calib_filter_formal (
   logic [CHANNELS*SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a;
   logic [CHANNELS*SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b;
   logic [                           CHANNELS-1:0] filter_load;
+  logic [     CHANNELS*`RQC_FILTER_TAP_SUM_W-1:0] filter_tap_sum;
   // verilator lint_on UNUSEDSIGNAL
 
   rqc_calib_filter dut (
@@ -56,7 +58,8 @@ module rqc_gate_calib_filter_formal (
       .filter_on      (filter_on),
       .filter_coef_a  (filter_coef_a),
       .filter_coef_b  (filter_coef_b),
-      .filter_load    (filter_load)
+      .filter_load    (filter_load),
+      .filter_tap_sum (filter_tap_sum)
   );
 
   // Start in reset
@@ -107,11 +110,12 @@ module rqc_gate_calib_filter_formal (
       dut.g_channel[c].u_channel.sections_shadow_reg,
       dut.g_channel[c].u_channel.derived_shadow_reg
     };
-    wire [GROUP_W-1:0] active = {
+    wire [ACTIVE_W-1:0] active = {
       dut.g_channel[c].u_channel.enable_active_reg,
       dut.g_channel[c].u_channel.taps_active_reg,
       dut.g_channel[c].u_channel.sections_active_reg,
-      dut.g_channel[c].u_channel.derived_active_reg
+      dut.g_channel[c].u_channel.derived_active_reg,
+      dut.g_channel[c].u_channel.tap_sum_active_reg
     };
     wire shadow_en = dut.g_channel[c].u_channel.shadow_en;
     wire active_en = dut.g_channel[c].u_channel.active_en;
@@ -119,7 +123,7 @@ module rqc_gate_calib_filter_formal (
     wire derived = dut.g_channel[c].u_channel.derive;
 
     logic [GROUP_W-1:0] shadow_reg;
-    logic [GROUP_W-1:0] active_reg;
+    logic [ACTIVE_W-1:0] active_reg;
     logic shadow_pass_reg;
     logic active_pass_reg;
 

@@ -49,6 +49,7 @@ module rqc_gate_calib_formal #(
   logic [FILTER_CHANNELS*`RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a;
   logic [FILTER_CHANNELS*`RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b;
   logic [                                       FILTER_CHANNELS-1:0] filter_load;
+  logic [                 FILTER_CHANNELS*`RQC_FILTER_TAP_SUM_W-1:0] filter_tap_sum;
   // verilator lint_on UNUSEDSIGNAL
 
   rqc_calib_bank #(
@@ -87,7 +88,8 @@ module rqc_gate_calib_formal #(
       .filter_on        (filter_on),
       .filter_coef_a    (filter_coef_a),
       .filter_coef_b    (filter_coef_b),
-      .filter_load      (filter_load)
+      .filter_load      (filter_load),
+      .filter_tap_sum   (filter_tap_sum)
   );
 
   // Start in reset

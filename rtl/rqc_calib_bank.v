@@ -10,7 +10,8 @@
 // arrive during the copy are held, unacknowledged, until it ends, and so are
 // writes behind a filter section's derivation.
 module rqc_calib_bank #(
-    parameter FILTER_CHANNELS = `RQC_NUM_FLUX
+    parameter FILTER_CHANNELS = `RQC_NUM_FLUX,
+    parameter FILTER_TAPS = `RQC_FILTER_TAPS
 ) (
     input  wire                                                              clk,
     input  wire                                                              rst_n,
@@ -50,7 +51,8 @@ module rqc_calib_bank #(
     output wire [                  FILTER_CHANNELS*`RQC_FILTER_SECTIONS-1:0] filter_on,
     output wire [FILTER_CHANNELS*`RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a,
     output wire [FILTER_CHANNELS*`RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b,
-    output wire [                                       FILTER_CHANNELS-1:0] filter_load
+    output wire [                                       FILTER_CHANNELS-1:0] filter_load,
+    output wire [                 FILTER_CHANNELS*`RQC_FILTER_TAP_SUM_W-1:0] filter_tap_sum
 );
 
   // Window decode
@@ -168,7 +170,8 @@ module rqc_calib_bank #(
 
   // Flux filter registers
   rqc_calib_filter #(
-      .CHANNELS(FILTER_CHANNELS)
+      .CHANNELS(FILTER_CHANNELS),
+      .SUM_TAPS(FILTER_TAPS)
   ) u_filter (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -189,7 +192,8 @@ module rqc_calib_bank #(
       .filter_on      (filter_on),
       .filter_coef_a  (filter_coef_a),
       .filter_coef_b  (filter_coef_b),
-      .filter_load    (filter_load)
+      .filter_load    (filter_load),
+      .filter_tap_sum (filter_tap_sum)
   );
 
   // Opcode table

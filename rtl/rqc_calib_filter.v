@@ -10,7 +10,8 @@
 // derived store into the active copy in one cycle, and the channels that were
 // dirty at the copy start get a load pulse in the cycle after that.
 module rqc_calib_filter #(
-    parameter CHANNELS = `RQC_NUM_FLUX
+    parameter CHANNELS = `RQC_NUM_FLUX,
+    parameter SUM_TAPS = `RQC_FILTER_TAPS
 ) (
     input  wire                                                       clk,
     input  wire                                                       rst_n,
@@ -34,7 +35,8 @@ module rqc_calib_filter #(
     output wire [                  CHANNELS*`RQC_FILTER_SECTIONS-1:0] filter_on,
     output wire [CHANNELS*`RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a,
     output wire [CHANNELS*`RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b,
-    output wire [                                       CHANNELS-1:0] filter_load
+    output wire [                                       CHANNELS-1:0] filter_load,
+    output wire [                 CHANNELS*`RQC_FILTER_TAP_SUM_W-1:0] filter_tap_sum
 );
 
   localparam SECTIONS = `RQC_FILTER_SECTIONS;
@@ -136,7 +138,9 @@ module rqc_calib_filter #(
       wire [SECTIONS*SECTION_W-1:0] shadow_sections_channel;
       wire [SECTIONS*SECTION_W-1:0] active_sections_channel;
 
-      rqc_calib_filter_channel u_channel (
+      rqc_calib_filter_channel #(
+          .SUM_TAPS(SUM_TAPS)
+      ) u_channel (
           .clk            (clk),
           .rst_n          (rst_n),
           .test_mode      (test_mode),
@@ -160,7 +164,8 @@ module rqc_calib_filter #(
           .active_sections(active_sections_channel),
           .filter_on      (filter_on[c*SECTIONS+:SECTIONS]),
           .filter_coef_a  (filter_coef_a[c*SECTIONS*8*A_W+:SECTIONS*8*A_W]),
-          .filter_coef_b  (filter_coef_b[c*SECTIONS*4*B_W+:SECTIONS*4*B_W])
+          .filter_coef_b  (filter_coef_b[c*SECTIONS*4*B_W+:SECTIONS*4*B_W]),
+          .filter_tap_sum (filter_tap_sum[c*`RQC_FILTER_TAP_SUM_W+:`RQC_FILTER_TAP_SUM_W])
       );
 
       assign shadow_taps[c] = shadow_taps_channel;

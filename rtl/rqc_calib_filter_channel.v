@@ -1,7 +1,9 @@
 `include "rqc_defs.vh"
 
 // One flux channel's filter settings, shadow and active
-module rqc_calib_filter_channel (
+module rqc_calib_filter_channel #(
+    parameter SUM_TAPS = `RQC_FILTER_TAPS
+) (
     input  wire                                                                    clk,
     input  wire                                                                    rst_n,
     input  wire                                                                    test_mode,
@@ -30,7 +32,8 @@ module rqc_calib_filter_channel (
     // Active coefficients
     output wire [                                        `RQC_FILTER_SECTIONS-1:0] filter_on,
     output wire [                      `RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a,
-    output wire [                      `RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b
+    output wire [                      `RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b,
+    output wire [                                       `RQC_FILTER_TAP_SUM_W-1:0] filter_tap_sum
 );
 
   localparam SECTIONS = `RQC_FILTER_SECTIONS;
@@ -46,6 +49,8 @@ module rqc_calib_filter_channel (
   localparam [2:0] ROW_TAPS_LO = 3'd1;
   localparam [2:0] ROW_TAPS_HI = 3'd2;
   localparam [2:0] ROW_SECTION0 = 3'd3;
+  localparam SUM_W = `RQC_FILTER_TAP_SUM_W;
+  localparam TAP_W = `RQC_FILTER_TAP_W;
 
   // Section selects
   wire [SECTIONS-1:0] section_write;
@@ -123,11 +128,26 @@ module rqc_calib_filter_channel (
     end
   end
 
+  // Tap sum
+  // The settled value needs the sum of the taps that the filter is built
+  // with, so a reduced filter sums only its own SUM_TAPS taps.
+  reg [SUM_W-1:0] tap_sum;
+  integer j;
+
+  always @(*) begin
+    tap_sum = {SUM_W{1'b0}};
+    for (j = 0; j < SUM_TAPS; j = j + 1) begin
+      tap_sum = tap_sum + {{(SUM_W - TAP_W) {taps_shadow_reg[j*TAP_W+TAP_W-1]}},
+                           taps_shadow_reg[j*TAP_W+:TAP_W]};
+    end
+  end
+
   // Active copy
   reg                          enable_active_reg;
   reg [            TAPS_W-1:0] taps_active_reg;
   reg [SECTIONS*SECTION_W-1:0] sections_active_reg;
   reg [SECTIONS*DERIVED_W-1:0] derived_active_reg;
+  reg [             SUM_W-1:0] tap_sum_active_reg;
 
   always @(posedge active_clk) begin
     if (!rst_n) begin
@@ -135,11 +155,13 @@ module rqc_calib_filter_channel (
       taps_active_reg     <= {TAPS_W{1'b0}};
       sections_active_reg <= {(SECTIONS * SECTION_W) {1'b0}};
       derived_active_reg  <= {(SECTIONS * DERIVED_W) {1'b0}};
+      tap_sum_active_reg  <= {SUM_W{1'b0}};
     end else if (copy) begin
       enable_active_reg   <= enable_shadow_reg;
       taps_active_reg     <= taps_shadow_reg;
       sections_active_reg <= sections_shadow_reg;
       derived_active_reg  <= derived_shadow_reg;
+      tap_sum_active_reg  <= tap_sum;
     end
   end
 
@@ -166,5 +188,6 @@ module rqc_calib_filter_channel (
   assign active_enable   = enable_active_reg;
   assign active_taps     = taps_active_reg;
   assign active_sections = sections_active_reg;
+  assign filter_tap_sum  = tap_sum_active_reg;
 
 endmodule

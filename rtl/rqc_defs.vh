@@ -356,6 +356,7 @@
 `define RQC_FILTER_B_COUNT    4
 `define RQC_FILTER_B_W        25
 `define RQC_FILTER_SECTION_STORE_W 364
+`define RQC_FILTER_TAP_SUM_W  19
 
 // Register fields without a define above
 `define RQC_START_PC_PC       13:0

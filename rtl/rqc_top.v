@@ -162,6 +162,7 @@ module rqc_top #(
   wire [`RQC_NUM_FLUX*`RQC_FILTER_SECTIONS*8*`RQC_FILTER_A_W-1:0] filter_coef_a;
   wire [`RQC_NUM_FLUX*`RQC_FILTER_SECTIONS*4*`RQC_FILTER_B_W-1:0] filter_coef_b;
   wire [                                       `RQC_NUM_FLUX-1:0] filter_load;
+  wire [                 `RQC_NUM_FLUX*`RQC_FILTER_TAP_SUM_W-1:0] filter_tap_sum;
   wire [                                       `RQC_NUM_FLUX-1:0] filter_settling;
 
   // Issue
@@ -409,7 +410,9 @@ module rqc_top #(
   );
 
   // Calibration bank
-  rqc_calib_bank u_calib_bank (
+  rqc_calib_bank #(
+      .FILTER_TAPS(FILTER_TAPS)
+  ) u_calib_bank (
       .clk              (clk),
       .rst_n            (rst_n),
       .test_mode        (test_mode_reg),
@@ -443,7 +446,8 @@ module rqc_top #(
       .filter_on        (filter_on),
       .filter_coef_a    (filter_coef_a),
       .filter_coef_b    (filter_coef_b),
-      .filter_load      (filter_load)
+      .filter_load      (filter_load),
+      .filter_tap_sum   (filter_tap_sum)
   );
 
   // Classical pipeline
@@ -716,6 +720,7 @@ module rqc_top #(
       .filter_coef_a   (flux_filter_coef_a),
       .filter_coef_b   (flux_filter_coef_b),
       .filter_load     (filter_load[FLUX_CHANNELS-1:0]),
+      .filter_tap_sum  (filter_tap_sum[FLUX_CHANNELS*`RQC_FILTER_TAP_SUM_W-1:0]),
       .lmem_req        (lmem_req),
       .lmem_we         (lmem_we),
       .lmem_sel        (lmem_sel),

@@ -157,6 +157,18 @@ bind rqc_calib_filter_channel rqc_gate_group_chk #(
     .words    ('{{enable_active_reg, taps_active_reg, sections_active_reg, derived_active_reg}})
 );
 
+bind rqc_calib_filter_channel rqc_gate_group_chk #(
+    .WIDTH(`RQC_FILTER_TAP_SUM_W)
+) u_tap_sum_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (active_en),
+    .gclk     (active_clk),
+    .request  (copy || !rst_n),
+    .words    ('{tap_sum_active_reg})
+);
+
 bind rqc_calib_derive rqc_gate_group_chk #(
     .WIDTH(2 * `RQC_FILTER_POLE_W + 1 + `RQC_FILTER_GAIN_W + `RQC_FILTER_A_W + `RQC_FILTER_B_W)
 ) u_operand_gate_twin (

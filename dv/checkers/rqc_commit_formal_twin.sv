@@ -222,7 +222,9 @@ endmodule
 
 bind rqc_calib_bank rqc_commit_formal_twin #(
     .FILTER_CHANNELS(FILTER_CHANNELS),
-    .FILTER_W($bits({filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b}))
+    .FILTER_W($bits(
+        {filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b, filter_tap_sum}
+    ))
 ) u_commit_formal_twin (
     .clk(clk),
     .rst_n(rst_n),
@@ -255,6 +257,8 @@ bind rqc_calib_bank rqc_commit_formal_twin #(
     .derive_write(u_filter.derive_write),
     .dirty(u_filter.dirty_reg),
     .filter_settling(filter_settling),
-    .filter_values({filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b}),
+    .filter_values({
+      filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b, filter_tap_sum
+    }),
     .filter_load(filter_load)
 );
