@@ -961,7 +961,8 @@ Predistortion filter
 ~~~~~~~~~~~~~~~~~~~~
 
 ``rqc_flux_filter #(TAPS, SECTIONS)`` runs the block arithmetic of the
-specification on the four samples of a cycle. It registers the channel's
+specification on the four samples of a cycle, with each section in an
+instance of ``rqc_flux_section``. It registers the channel's
 words of DAC cycle ``C`` at the end of ``C - 5`` and has three stages behind
 that input register before the DAC register:
 
@@ -1041,17 +1042,22 @@ and the output gate run. A section that is off, or a disabled filter, holds
 zero in every section register, and its multipliers see constant operands.
 The input stage is held while the filter is disabled. The settled value
 ``sat16((D x + 2^13) >>> 14)`` has a multiplier of its own whose operand is
-zero outside a load or a core reset.
+zero outside a load or a core reset. Both of its operands come from
+registers, so the stage holds one multiply, its rounding and a clamp: ``D``
+is ``tap_sum``, which the calibration bank sums from the shadow taps and
+makes active with them, and ``x`` is the load word below.
 
 **Load and reset.** A load in ``S + 2`` fills the history with the word in
-flight, which we form from ``w_reg`` and the offset copy of the cycle before
-(both hold that word because the channel is drained), and takes ``x_next``
-as the next word as usual. It clears the sections, the differences and every
+flight, and takes ``x_next`` as the next word as usual. The delay group keeps
+that word as ``sat16(O + w)`` of position 0 with the offset and ``w`` of the
+cycle before, which is the word of every stage because the channel is
+drained. It clears the sections, the differences and every
 section register, and writes the settled value under the new taps into
 ``dac_data``. The bus then holds that word for three more cycles, until the
 first word computed from the loaded history reaches the DAC register in
 ``S + 6``. A core reset does the same in every cycle with ``x = O``, so after
 its last cycle ``E`` the history, and with it DAC cycle ``E + 5``, is ``O``.
+The settled value it shows uses the offset copy of the cycle before.
 A block reset zeroes every register. With the filter disabled the core reset
 writes ``O`` to the bus and clears the ``w`` delay, as release 1.0 did.
 
@@ -1064,7 +1070,7 @@ registered flag in ``C`` is the specification's settled state of DAC cycle
 ``C``. The same steady flags give the snap its test for zero differences.
 
 Synthesized alone at full size (``make synth-module MODULE=rqc_flux_filter
-MODULE_LIST=rtl/rqc_flux.f``) the filter is about 100,000 cells, 3,543 of them
+MODULE_LIST=rtl/rqc_flux.f``) the filter is about 100,000 cells, 3,560 of them
 registers (see the synthesis notes).
 
 Readout
