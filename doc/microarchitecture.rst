@@ -198,7 +198,7 @@ Calibration bank
      - in ``filter_settling[16]``; out ``filter_enable[16]``,
        ``filter_taps[16*8*16]``, ``filter_on[16*4]``,
        ``filter_coef_a[16*4*8*32]``, ``filter_coef_b[16*4*4*25]``,
-       ``filter_load[16]``
+       ``filter_tap_sum[16*19]``, ``filter_load[16]``
 
 A commit starts when ``commit_pending`` and ``timeline_drained`` are high,
 either the core is not running or issue is stalled at a shot boundary
@@ -228,7 +228,11 @@ Flux filter registers
 section, the pole and gain and a derived store with ``A_2`` to ``A_8`` and
 ``B_1`` to ``B_4``, in a shadow and an active copy. ``A_1`` is not stored,
 because it is only the clamped pole shifted left by eight, so the active
-side forms it from the active pole. The active copy drives the flux unit.
+side forms it from the active pole. The sum of the taps, which the filter
+needs for its settled value, is added up from the shadow taps and registered
+into the active copy with them. It covers the first ``FILTER_TAPS`` taps
+only (a parameter of the bank that ``rqc_top`` passes down), so a reduced
+filter settles to its own steady state. The active copy drives the flux unit.
 
 .. list-table::
    :header-rows: 1
@@ -247,6 +251,8 @@ side forms it from the active pole. The active copy drives the flux unit.
        combinational from the active pole
    * - ``filter_coef_b``
      - ``B_m`` at ``[((4c + k) * 4 + m - 1) * 25 +: 25]``
+   * - ``filter_tap_sum``
+     - ``D``, the signed sum of the channel's taps, at ``[19c +: 19]``
    * - ``filter_load``
      - one-cycle pulse in ``S + 2`` for every channel dirty at the start
 
@@ -257,6 +263,21 @@ one rounding adder, and it runs eleven steps, one product a cycle, in the
 order ``B_1``, ``A_2``, ``B_2``, ``A_3``, ``B_3``, ``A_4``, ``B_4``, ``A_5``,
 ``A_6``, ``A_7``, ``A_8``. Each gain step uses the ``A`` that the operand
 register holds at that moment, so no coefficient is read back from the store.
+The kind of the next step and its second operand are registered a cycle
+ahead, so the multiplier starts from flops, and every result goes through a
+register before it fans out to the stores of all 64 sections. For a SECTION
+write performed in ``W`` the steps run in ``W + 1`` to ``W + 11``
+(``deriving``) and the store is written in ``W + 2`` to ``W + 12``, which is
+still ahead of the earliest register copy at the end of ``W + 13``.
+
+The loop from the operand register through the multiplier and the rounding
+adder back into it is the bank's worst path. In ``make synth-module
+MODULE=rqc_calib_bank MODULE_LIST=rtl/rqc_calib_bank.f`` (192,885 cells,
+58,238 flop bits) it meets 360 MHz by 11 ps in the synthesis estimate of the
+layout and misses by 205 ps with ideal clocks and wires by fan-out (total
+negative slack 673 ps, all of it on that loop). With the result written
+straight into the stores the same run missed by 133 ps with a total of
+55,898 ps over the store inputs. The bank is not laid out at this size.
 The product is exact, and the rounding constant is ``2^23`` for a pole step
 and ``2^22`` for a gain step. A pole of ``exp(-1/2880)`` (2 us), for
 example, is ``P = 0xFFE940`` and gives ``A_1 = 0xFFE94000`` and
@@ -1733,13 +1754,14 @@ still gets that second edge. The macro then sees no clock between accesses.
        its sections, or ``rst_n`` low
    * - Calibration bank
      - filter active copy, one gate per channel
-     - the same registers
-     - 1,585 each
+     - the same registers and the tap sum
+     - 1,604 each
      - the copy strobe of the commit's first cycle, or ``rst_n`` low
    * - Calibration bank
-     - derivation operands
-     - clamped pole, gain and the running ``A``
-     - 72
+     - derivation operands and result
+     - clamped pole, gain, the running ``A``, the next step's factor and the
+       last ``B``
+     - 122
      - a SECTION write, or a derivation running
    * - Calibration bank
      - table holding register
@@ -1864,8 +1886,9 @@ What stays on ``clk``
    * - Calibration bank
      - the copy sequencer, version, access state, read beat and the two
        delayed RAM selects, and for the filters the dirty bits, the load
-       register and pulse and the derivation's step, target and busy flag
-     - control state, 102 bits in all
+       register and pulse and the derivation's step, target, busy flag, step
+       kind and result strobes
+     - control state, 114 bits in all
    * - Classical pipeline
      - core state, PC, ID PC, valid bits, bundle count, halt PC and cause,
        error pulses (about 75 bits)
