@@ -891,6 +891,11 @@ Top level
        the cycle a record enters the empty FIFO: zero with the record kept,
        or the record popped
      - ``top_meet: record_read_meets_arrival``
+   * - The write cycle of a RUN behind a write whose B response waits in
+       that cycle, sent 3 and 8 cycles behind it, and of a RUN whose AW beat
+       is held 1 to 5 cycles behind its W beat or the other way round: the
+       run takes effect in the cycle after the write cycle that the pins give
+     - ``top_meet: write_cycle_with_b_held_or_aw_late``
    * - Active reset on both feedlines: conditional pulses start exactly 20
        cycles after their windows for both outcomes, and leads of 17 to 19
        cycles are unresolved
@@ -947,6 +952,16 @@ Top level
        previous program's boundary, held for record credits over HALT, still
        leaves
      - ``top_faults: rebase_after_held_boundary``
+
+Two of the meet tests take their reference cycle from inside the block,
+because the specification gives no cycle at the pins for it.
+``stop_meets_halt`` needs the cycle in which the halting instruction commits,
+which the pipeline's timing decides and the specification leaves to the
+microarchitecture notes. ``record_read_meets_arrival`` needs the cycle in which
+a record enters the FIFO, which the specification gives only as the cycle in
+which the window's record tone reports. The other meet tests place every case
+from the AW, W and AR beats at the pins and the cycles that the specification
+gives.
 
 Latency is measured at the pins. A window's last sample is the last ADC
 sample it takes (cycle ``W``), and the pulse starts at its first non-zero DAC

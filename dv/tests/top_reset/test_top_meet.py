@@ -462,3 +462,66 @@ async def record_read_meets_arrival(dut):
     if missing:
         top.faults.add(f"offsets {sorted(missing)} not reached, only {sorted(seen)}")
     top.faults.finish()
+
+
+async def run_takes_effect(top, label, mark):
+    """After the RUN, the last write since ``mark``: it takes effect in the cycle after its write cycle."""
+    cycles = write_cycles(top, mark)
+    cursor = await top.host.csr(hostlib.CURSOR_START)
+    top.faults.check(f"{label}: cycle the RUN takes effect, after its write cycle", top.run_cycle(cursor) - cycles[-1], 1)
+    await top.wait_state(hostlib.HALTED)
+    return cycles
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def write_cycle_with_b_held_or_aw_late(dut):
+    """The write-cycle rule for a RUN behind a write whose B response waits, and with AW and W accepted apart."""
+    top = Top(dut)
+    setup = setup_for("HALT\n")
+    await top.bring_up(setup)
+    host = top.host
+    channels = host.axi.write_if
+    run = ctrl(hostlib.CTRL_RUN)
+
+    # The write before the RUN has its B response waiting in the RUN's write cycle
+    for gap in (3, 8):
+        for hold in (2, 24):
+            label = f"RUN {gap} cycles behind a write whose B waits until {hold} cycles after the RUN"
+            mark = top.ports.mark()
+            channels.b_channel.pause = True
+            first = cocotb.start_soon(host.write(*filler(), expect=None))
+            await ClockCycles(dut.clk, gap)
+            second = cocotb.start_soon(host.write(*run, expect=None))
+            while len(write_cycles(top, mark)) < 2:
+                await FallingEdge(dut.clk)
+            await ClockCycles(dut.clk, hold)
+            run_write = write_cycles(top, mark)[1]
+            waiting = [sample for sample in top.ports.since(mark)
+                       if sample.cycle == run_write and sample.valid["b"] and not sample.ready["b"]]
+            if not waiting:
+                top.faults.add(f"{label}: no B response waited in the RUN's write cycle")
+            channels.b_channel.pause = False
+            top.faults.check(f"{label}: responses", [await first, await second], [AxiResp.OKAY, AxiResp.OKAY])
+            await run_takes_effect(top, label, mark)
+
+    # AW held back behind W, and W held back behind AW
+    for late, early in (("aw", "w"), ("w", "aw")):
+        held = getattr(channels, f"{late}_channel")
+        for delay in (1, 2, 3, 5):
+            label = f"{late.upper()} sent {delay} cycles after {early.upper()}"
+            mark = top.ports.mark()
+            held.pause = True
+            task = cocotb.start_soon(host.write(*run, expect=None))
+            while top.ports.first_valid(early, mark) is None:
+                await FallingEdge(dut.clk)
+            await ClockCycles(dut.clk, delay)
+            held.pause = False
+            top.faults.check(f"{label}: response", await task, AxiResp.OKAY)
+            cycles = await run_takes_effect(top, label, mark)
+            accepted = {channel: top.ports.transfers(channel, mark)[0].cycle for channel in ("aw", "w")}
+            if accepted[late] <= accepted[early] and delay > 1:
+                top.faults.add(f"{label}: {late.upper()} accepted in {accepted[late]}, "
+                               f"not after {early.upper()} in {accepted[early]}")
+            dut._log.info(f"{label}: AW in {accepted['aw']}, W in {accepted['w']}, performed in {cycles[-1]}")
+    top.faults.finish()
+

@@ -231,12 +231,11 @@ reason.
 - STOP with issue waiting on a full queue is checked against bounds on how
   many bundles play, because the specification leaves the exact boundary to
   pipeline timing.
-- The write-cycle rule for a register write that meets an event of the block
-  is tested for back-to-back single-beat writes whose responses are taken at
-  once, not with the B channel held back or AW arriving after W. Two of those
-  top-level tests (`stop_meets_halt`, `record_read_meets_arrival`) take their
-  reference cycle from an internal signal, and the read timing is tested on
-  RECORD_HI only.
+- Two top-level tests of writes that meet an event (`stop_meets_halt`,
+  `record_read_meets_arrival`) take their reference cycle from an internal
+  signal, because the specification gives no cycle at the pins for the
+  commit of a halting instruction or for a record's arrival in the FIFO.
+  The read timing is tested on RECORD_HI only.
 - The gate-level Bell-state copy compares the scratchpad's words 0 and 1
   only, because the rest are never written and stay unknown at gate level.
   Synthesis of a reduced top turns registers that no tone drives into
