@@ -235,13 +235,16 @@ test: $(VENV)/.installed
 # Mutants
 # Each mutant of dv/mutants/mutants.tsv is applied to a copy of the tree and
 # run against the one test case that its row names, as a job of its own.
-# Units listed in dv/mutants/enabled.txt take part.
-MUTANT_RUNS = $(shell python3 dv/mutants/run.py list)
+# Units listed in dv/mutants/enabled.txt take part, or only the ids in
+# MUTANTS (make mutants MUTANTS="M34 M35").
+MUTANTS ?=
+MUTANT_ONLY = $(if $(strip $(MUTANTS)),--only $(MUTANTS))
+MUTANT_RUNS = $(shell python3 dv/mutants/run.py list $(MUTANT_ONLY))
 
 mutants: $(VENV)/.installed
 	@$(PYTHON) dv/mutants/run.py clear
 	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(addprefix mutant-,$(MUTANT_RUNS))
-	@$(PYTHON) dv/mutants/run.py report
+	@$(PYTHON) dv/mutants/run.py report $(MUTANT_ONLY)
 
 mutant-%: $(VENV)/.installed
 	@$(PYTHON) dv/mutants/run.py one $*

@@ -136,7 +136,8 @@ def main():
         print(describe(row, outcome))
     skipped = [row for row in rows if row not in chosen]
     for row in skipped:
-        print(f"{row['id']} {row['unit']:14} not run    (unit not enabled)")
+        reason = "not in --only" if args.only else "unit not enabled"
+        print(f"{row['id']} {row['unit']:14} not run    ({reason})")
 
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
     # A waiver covers a mutant that runs and survives, never one that did not run
