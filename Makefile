@@ -239,12 +239,18 @@ test: $(VENV)/.installed
 # MUTANTS (make mutants MUTANTS="M34 M35").
 MUTANTS ?=
 MUTANT_ONLY = $(if $(strip $(MUTANTS)),--only $(MUTANTS))
+# Each named case also runs once unmutated, and must pass there.
 MUTANT_RUNS = $(shell python3 dv/mutants/run.py list $(MUTANT_ONLY))
+MUTANT_BASES = $(shell python3 dv/mutants/run.py bases $(MUTANT_ONLY))
 
 mutants: $(VENV)/.installed
 	@$(PYTHON) dv/mutants/run.py clear
-	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(addprefix mutant-,$(MUTANT_RUNS))
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(addprefix mutant-base-,$(MUTANT_BASES)) \
+	  $(addprefix mutant-,$(MUTANT_RUNS))
 	@$(PYTHON) dv/mutants/run.py report $(MUTANT_ONLY)
+
+mutant-base-%: $(VENV)/.installed
+	@$(PYTHON) dv/mutants/run.py base $*
 
 mutant-%: $(VENV)/.installed
 	@$(PYTHON) dv/mutants/run.py one $*

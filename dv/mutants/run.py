@@ -7,7 +7,8 @@ does not build, or a case that does not run, is reported as such and is not a
 kill. Units named in enabled.txt take part; the others are listed as not run.
 The make target runs each mutant as a job of its own and then the report,
 which fails if any enabled mutant is not killed, unless it ran, survived and
-the table's waiver column gives a reason.
+the table's waiver column gives a reason. Every named case also runs once on
+an unmutated copy, and a mutant whose case fails there counts as not killed.
 """
 import argparse
 import csv
@@ -56,8 +57,7 @@ def verdict(test_dir):
     return "survived"
 
 
-def run_one(row, venv, timeout):
-    tree = WORK / row["id"]
+def copy_tree(tree):
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
     for name in COPIED:
@@ -66,18 +66,39 @@ def run_one(row, venv, timeout):
             shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("__pycache__", "mutants.tsv"))
         else:
             shutil.copy2(source, tree / name)
-    problem = apply(row, tree)
-    if problem:
-        return f"not applied ({problem})"
-    test, _, testcase = row["test"].partition(":")
-    if not testcase:
-        return "no case named"
+
+
+def run_case(tree, named, venv, timeout):
+    test, _, testcase = named.partition(":")
     # The filter is searched in module.case, so anchor it to the whole case name
     command = ["make", "--no-print-directory", f"VENV={venv}", f"run-sim-{test}", f"{test}_TIMEOUT={timeout}",
                f"TESTCASE=\\.{testcase}\\b"]
     subprocess.run(command, cwd=tree, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                    stdin=subprocess.DEVNULL, check=False)
     return verdict(tree / "build" / "test" / test)
+
+
+def run_one(row, venv, timeout):
+    tree = WORK / row["id"]
+    copy_tree(tree)
+    problem = apply(row, tree)
+    if problem:
+        return f"not applied ({problem})"
+    if not row["test"].partition(":")[2]:
+        return "no case named"
+    return run_case(tree, row["test"], venv, timeout)
+
+
+def base_key(named):
+    return named.replace(":", ".")
+
+
+def run_base(key, venv, timeout):
+    """Run a named case on an unmutated copy; it must pass for its mutants to count."""
+    tree = WORK / "base" / key
+    copy_tree(tree)
+    outcome = run_case(tree, key.replace(".", ":", 1), venv, timeout)
+    return "passed" if outcome == "survived" else outcome
 
 
 def read_rows(args):
@@ -99,8 +120,9 @@ def describe(row, outcome):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("command", choices=["list", "clear", "one", "report"],
-                        help="list the chosen ids, clear the last outcomes, run one mutant, or total the outcomes")
+    parser.add_argument("command", choices=["list", "bases", "clear", "one", "base", "report"],
+                        help="list the chosen ids or their cases, clear the last outcomes, run one mutant or one "
+                             "case unmutated, or total the outcomes")
     parser.add_argument("ids", nargs="*", help="mutant id for one")
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--all", action="store_true", help="run every unit, not only the enabled ones")
@@ -112,9 +134,20 @@ def main():
         print(" ".join(row["id"] for row in chosen))
         return 0
 
+    if args.command == "bases":
+        print(" ".join(sorted({base_key(row["test"]) for row in chosen if ":" in row["test"]})))
+        return 0
+
     if args.command == "clear":
-        for path in WORK.glob("*.outcome"):
+        for path in list(WORK.glob("*.outcome")) + list(WORK.glob("base/*.outcome")):
             path.unlink()
+        return 0
+
+    if args.command == "base":
+        for key in args.ids:
+            outcome = run_base(key, (ROOT / "build" / "venv").resolve(), args.timeout)
+            (WORK / "base" / f"{key}.outcome").write_text(outcome + "\n")
+            print(f"unmutated {key}: {outcome}")
         return 0
 
     if args.command == "one":
@@ -132,6 +165,10 @@ def main():
     for row in chosen:
         path = WORK / f"{row['id']}.outcome"
         outcome = path.read_text().strip() if path.is_file() else "no outcome"
+        base = WORK / "base" / f"{base_key(row['test'])}.outcome"
+        base_outcome = base.read_text().strip() if base.is_file() else "no outcome"
+        if outcome == "killed" and base_outcome != "passed":
+            outcome = f"case {base_outcome} unmutated"
         outcomes.append((row, outcome))
         print(describe(row, outcome))
     skipped = [row for row in rows if row not in chosen]
