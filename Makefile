@@ -317,7 +317,8 @@ rqc_top_THREADS := 1
 
 PNR_UNITS ?= rqc_host_port rqc_calib_bank rqc_classical rqc_quantum_issue \
 	rqc_timeline rqc_event_queue rqc_tone_synth rqc_flux rqc_readout rqc_results rqc_power
-rqc_flux_PNR_PARAMS := CHANNELS=2
+rqc_calib_bank_PNR_PARAMS := FILTER_CHANNELS=1
+rqc_flux_PNR_PARAMS := CHANNELS=1 TAPS=4 SECTIONS=1
 rqc_tone_synth_PNR_PARAMS := TONES=4
 rqc_timeline_PNR_PARAMS := XY_LINES=1 RO_LINES=0 FLUX_CHANNELS=1 ACQ_LINES=1 QUEUE_DEPTH=4
 # One event queue alone at its full depth, since the timeline run has four
