@@ -45,11 +45,26 @@ module rqc_flux_tb #(
   // with every filter disabled
   reg [CHANNELS-1:0] filter_enable = {CHANNELS{1'b0}};
   reg [CHANNELS*TAPS*16-1:0] filter_taps = {CHANNELS * TAPS * 16{1'b0}};
-  reg [CHANNELS*19-1:0] filter_tap_sum = {CHANNELS * 19{1'b0}};
   reg [CHANNELS*SECTIONS-1:0] filter_on = {CHANNELS * SECTIONS{1'b0}};
   reg [CHANNELS*SECTIONS*8*32-1:0] filter_coef_a = {CHANNELS * SECTIONS * 8 * 32{1'b0}};
   reg [CHANNELS*SECTIONS*4*25-1:0] filter_coef_b = {CHANNELS * SECTIONS * 4 * 25{1'b0}};
   reg [CHANNELS-1:0] filter_load = {CHANNELS{1'b0}};
+
+  // Tap sums as the calibration bank forms them from the taps
+  reg [CHANNELS*19-1:0] filter_tap_sum;
+  integer sum_channel;
+  integer sum_tap;
+
+  always @(*) begin
+    filter_tap_sum = {CHANNELS * 19{1'b0}};
+    for (sum_channel = 0; sum_channel < CHANNELS; sum_channel = sum_channel + 1) begin
+      for (sum_tap = 0; sum_tap < TAPS; sum_tap = sum_tap + 1) begin
+        filter_tap_sum[sum_channel*19+:19] = filter_tap_sum[sum_channel*19+:19] +
+            {{3{filter_taps[(sum_channel*TAPS+sum_tap)*16+15]}},
+             filter_taps[(sum_channel*TAPS+sum_tap)*16+:16]};
+      end
+    end
+  end
 
   // Lane clocks as the power manager forms them
   wire [CHANNELS-1:0] lane_en = gate_en | busy | filter_settling | {CHANNELS{~rst_n | ~core_rst_n}};
