@@ -62,19 +62,24 @@ def run_yosys(work):
 def count(netlist):
     """Flop bits from the Yosys netlist of rqc_top.
 
-    Returns {domain: [lane or None, datapath bits, all bits]} and, for the
-    free-running domain, a Counter of bits by (unit, register group) for each
-    of datapath and all.
+    Returns {domain: [lane or None, datapath bits, all bits, parent gate]} and,
+    for the free-running domain, a Counter of bits by (unit, register group)
+    for each of datapath and all. The parent is the wrapper instance of the
+    gate whose clock a nested gate takes, or empty for a gate on clk.
     """
     top = netlist["modules"]["rqc_top"]
     clock = top["netnames"]["clk"]["bits"][0]
     gates = {}
     gate_cells = {name: cell for name, cell in top["cells"].items() if cell["type"] == CLOCK_GATE_CELL}
-    gated_clocks = {cell["connections"]["GCLK"][0] for cell in gate_cells.values()}
+    wrappers = {cell["connections"]["GCLK"][0]: name.rsplit(".", 1)[0] for name, cell in gate_cells.items()}
+    parents = {}
     for name, cell in gate_cells.items():
-        # a gate inside a unit may also sit on a lane clock, which only narrows its edges
-        if cell["connections"]["CLK"][0] != clock and cell["connections"]["CLK"][0] not in gated_clocks:
-            sys.exit(f"clock gate {name} is on neither clk nor a gated clock")
+        source = cell["connections"]["CLK"][0]
+        # a gate may sit on another gate's clock, which only narrows its edges
+        if source != clock:
+            if source not in wrappers:
+                sys.exit(f"clock gate {name} is on neither clk nor a gated clock")
+            parents[cell["connections"]["GCLK"][0]] = wrappers[source]
         if name.startswith(GATE_PREFIX):
             lane = int(name[len(GATE_PREFIX):].split("]")[0])
             gates[cell["connections"]["GCLK"][0]] = (f"lane{lane}", lane)
@@ -84,9 +89,9 @@ def count(netlist):
     if not gates:
         sys.exit("no lane clock gate found")
 
-    domains = {"free": [None, 0, 0]}
+    domains = {"free": [None, 0, 0, ""]}
     free_groups = {"datapath": Counter(), "all": Counter()}
-    domains.update({name: [lane, 0, 0] for name, lane in gates.values()})
+    domains.update({name: [lane, 0, 0, parents.get(gclk, "")] for gclk, (name, lane) in gates.items()})
     for name, cell in top["cells"].items():
         kind = cell["type"]
         parameters = cell["parameters"]
@@ -139,7 +144,7 @@ def main():
     domains, free_groups = count(netlist)
 
     def order(item):
-        name, (lane, _, _) = item
+        name, (lane, _, _, _) = item
         return (0, 0, "") if name == "free" else (1, lane, "") if lane is not None else (2, 0, name)
 
     lines = [
@@ -147,19 +152,20 @@ def main():
         "# Flip-flop bits per clock domain: the free-running clock, the lane gates and the gates inside units,",
         "# named by their wrapper instance. The free-running domain takes one row per unit and register group,",
         "# with generate indices folded into [*]. Datapath bits are those of tone synthesis, flux and readout,",
-        "# and the top's registers on a lane clock.",
-        "domain,lane,unit,group,datapath,all",
+        "# and the top's registers on a lane clock. A gate on another gate's clock names that gate's wrapper",
+        "# instance as its parent.",
+        "domain,lane,unit,group,datapath,all,parent",
     ]
     free_rows = sorted(free_groups["all"].items(), key=lambda item: (item[0][0], -item[1], item[0][1]))
     for (unit, group), every in free_rows:
-        lines.append(f"free,,{unit},{group},{free_groups['datapath'][(unit, group)]},{every}")
-    for name, (lane, datapath, every) in sorted(domains.items(), key=order):
+        lines.append(f"free,,{unit},{group},{free_groups['datapath'][(unit, group)]},{every},")
+    for name, (lane, datapath, every, parent) in sorted(domains.items(), key=order):
         if name == "free":
             continue
         unit = "" if lane is not None else unit_and_group(name)[0]
-        lines.append(f"{name},{'' if lane is None else lane},{unit},,{datapath},{every}")
+        lines.append(f"{name},{'' if lane is None else lane},{unit},,{datapath},{every},{parent}")
     TABLE.write_text("\n".join(lines) + "\n")
-    total = sum(every for _, _, every in domains.values())
+    total = sum(every for _, _, every, _ in domains.values())
     print(f"{TABLE.relative_to(ROOT)}: {len(domains)} domains, {total} flip-flop bits")
 
 

@@ -13,6 +13,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge  # no
 import host as hostlib  # noqa: E402
 import programs  # noqa: E402
 from bridge import DeviceBridge  # noqa: E402
+from flux_filters import FILTER_DIRTY, filter_channels, load_filters  # noqa: E402
 from test_top_review import EPOCH, OPCODES, Block, opcode_table, review_setup  # noqa: E402
 from rqc_model import asm  # noqa: E402
 from rqc_model.asm import OpEntry  # noqa: E402
@@ -22,9 +23,13 @@ LANES = 24
 XY_LANES = range(4)
 
 # Opcodes of the power programs, on top of the review ones
-POWER_OPCODES = dict(OPCODES, X90F=0x40, FLUX=0x41, Z90=0x42)
+POWER_OPCODES = dict(OPCODES, X90F=0x40, FLUX=0x41, Z90=0x42, STEP=0x43)
 X90_START = 0
 DRIVE_LENGTH = 24
+# A flux step: a 16-sample rise to a level the channel then holds
+STEP_START = 16
+STEP_LENGTH = 16
+STEP_LEVEL = 24000
 
 
 def power_table():
@@ -33,7 +38,16 @@ def power_table():
     table[POWER_OPCODES["X90F"]] = OpEntry(xy_start=X90_START, xy_flat=40, **drive)
     table[POWER_OPCODES["FLUX"]] = OpEntry(flux_en=1, flux_len=16, flux_amp=0x6000, flux_flat=12)
     table[POWER_OPCODES["Z90"]] = OpEntry(xy_phase_en=1, xy_phase=0x4000)
+    table[POWER_OPCODES["STEP"]] = OpEntry(flux_en=1, flux_start=STEP_START, flux_len=STEP_LENGTH, flux_amp=0xFFFF)
     return table
+
+
+def step_envelope(samples):
+    """The review tests' flux pulse at 0 and the step's rise at STEP_START."""
+    samples = list(samples)
+    for n in range(STEP_LENGTH):
+        samples[STEP_START + n] = STEP_LEVEL * (n + 1) // STEP_LENGTH
+    return samples
 
 
 def power_setup(program):
@@ -43,30 +57,39 @@ def power_setup(program):
     setup.opcode_table = power_table()
     for tone in range(16):
         setup.calibration.tone_amp[tone] = 0x4000
+    for channel in range(16):
+        setup.flux_envelopes[channel] = step_envelope(setup.flux_envelopes[channel])
     return setup
 
 
 def read_flop_table():
-    """The generated flop table as ({domain: (lane or None, datapath flops, all flops)}, free rows).
+    """The generated flop table as ({domain: (lane or None, datapath flops, all flops)}, free rows, parents).
 
     Domain "free" is the free-running clock, a domain with a lane is that
     lane's gate, and any other domain is a clock gate inside a unit, named by
     its wrapper instance. The free domain comes in rows per unit and register
     group, which are summed here and also returned as (unit, group, all flops).
-    A missing or unreadable table raises, so a test that needs it fails.
+    ``parents`` maps a gate that sits on another gate's clock to that gate's
+    wrapper instance. A missing or unreadable table raises, so a test that
+    needs it fails.
     """
     if not FLOP_TABLE.is_file():
         raise AssertionError(f"no flop table {FLOP_TABLE.name}; run make flop-domains")
     domains = {}
     free_rows = []
+    parents = {}
     with FLOP_TABLE.open() as handle:
         rows = csv.DictReader(line for line in handle if not line.startswith("#"))
+        if "parent" not in (rows.fieldnames or ()):
+            raise AssertionError(f"flop table {FLOP_TABLE.name} has no parent column; run make flop-domains")
         for row in rows:
             name = row["domain"]
             lane = row["lane"].strip()
             datapath, every = int(row["datapath"]), int(row["all"])
             if name == "free":
                 free_rows.append((row["unit"], row["group"], every))
+            elif row["parent"].strip():
+                parents[name] = row["parent"].strip()
             if name in domains:
                 if name != "free":
                     raise AssertionError(f"flop table {FLOP_TABLE.name} repeats domain {name}")
@@ -75,7 +98,7 @@ def read_flop_table():
             domains[name] = (int(lane) if lane else None, datapath, every)
     if "free" not in domains or len(domains) < 2:
         raise AssertionError(f"flop table {FLOP_TABLE.name} has no free-running or no gated domain")
-    return domains, free_rows
+    return domains, free_rows, parents
 
 
 def unit_of_domain(name, lane):
@@ -111,7 +134,7 @@ class PowerBlock(Block):
 
     async def load(self, setup, weights=64):
         await super().load(setup, weights)
-        for name in ("X90F", "FLUX", "Z90"):
+        for name in ("X90F", "FLUX", "Z90", "STEP"):
             opcode = POWER_OPCODES[name]
             await self.host.write(hostlib.OPTABLE + 32 * opcode, setup.opcode_table[opcode].to_bytes())
 
@@ -132,7 +155,11 @@ class PowerBlock(Block):
         await self.ctrl(0)
         await self.load(setup)
         await self.commit()
-        self.faults.check("VERSION after the first commit", await self.host.csr(hostlib.VERSION), setup.version)
+        if filter_channels(setup.calibration):
+            await load_filters(self.host, setup.calibration)
+            await self.commit()
+        self.faults.check("VERSION after the commits", await self.host.csr(hostlib.VERSION), setup.version)
+        self.faults.check("FILTER_DIRTY after the commits", await self.host.read64(FILTER_DIRTY), 0)
         if bridge:
             self.bench.bridge = DeviceBridge(setup.calibration, EPOCH & ~3, programs.pi_areas(setup), seed=1)
         await self.host.set_csr(hostlib.EPOCH, EPOCH)
@@ -191,17 +218,28 @@ def instance(dut, path):
     return handle
 
 
-async def count_gate_cycles(dut, paths, cycles):
+async def count_gate_cycles(dut, paths, cycles, parents=None):
     """Cycles of the next ``cycles`` in which each clock gate of ``paths`` lets an edge through.
 
     The gate's latch takes its enables while the clock is low, so they are
-    sampled at every falling edge for the rising edge that follows.
+    sampled at every falling edge for the rising edge that follows. A gate on
+    another gate's clock (``parents``) passes an edge only when every gate
+    above it does as well.
     """
-    gates = [(path, instance(dut, path)) for path in paths]
+    parents = parents or {}
+
+    def chain(path):
+        handles = [instance(dut, path)]
+        while path in parents:
+            path = parents[path]
+            handles.append(instance(dut, path))
+        return handles
+
+    gates = [(path, chain(path)) for path in paths]
     counts = dict.fromkeys(paths, 0)
     for _ in range(cycles):
         await FallingEdge(dut.clk)
-        for path, gate in gates:
-            if int(gate.en.value) or int(gate.test_en.value):
+        for path, handles in gates:
+            if all(int(gate.en.value) or int(gate.test_en.value) for gate in handles):
                 counts[path] += 1
     return counts

@@ -2,12 +2,15 @@
 
 import os
 import random
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from flux_filters import FILTER_SETTLING, line_stages, set_line, setup_version
 from power_bench import (
     LANES,
+    STEP_LENGTH,
     XY_LANES,
     PowerBlock,
     activity,
@@ -16,6 +19,8 @@ from power_bench import (
     read_flop_table,
     unit_of_domain,
 )
+from rqc_model.filter import FluxFilter
+from rqc_model.timeline import WAKE_LEAD
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 WATCHDOG_US = 600
@@ -25,6 +30,22 @@ IDLE_SHARE_LIMIT = 0.03
 IDLE_CYCLES = 7200  # 20 us at 360 MHz
 OVERHEAD_LIMIT = 8
 SETTLE_CYCLES = 64
+# Release 1.0 measured 0.61%, so anything that rounds higher is worse
+RELEASE_SHARE = 0.00615
+# A settled lane gates within the lane depth
+GATE_SLACK = 8
+TAIL = 32
+
+
+@dataclass
+class Stretch:
+    first: int
+    last: int
+    span: int
+    enabled: list
+    share: dict
+    total: dict
+    by_domain: dict
 
 WARM_UP = """
         QBUNDLE 1, wait 32
@@ -60,6 +81,12 @@ WAKE = """
         HALT
 """
 
+STEPS = """
+        QBUNDLE 1, wait 32
+          STEP  0xffff
+        HALT
+"""
+
 GATES = ("X90", "Y90", "H", "X90F")
 GATE_SAMPLES = {"X90": 24, "Y90": 24, "H": 24, "X90F": 64}
 
@@ -79,6 +106,27 @@ def layer_program(rng, layers):
     return "\n".join(lines) + "\n"
 
 
+def setting_of(setup, channel):
+    return setup.calibration.filter_setting(channel)
+
+
+def flux_inner_gates(domains, parents, lane):
+    """(domain, datapath bits) of the gates that narrow a flux lane's clock inside its channel.
+
+    They are the gates on that lane's clock, and gates of the flux unit on
+    clk that carry the channel's index.
+    """
+    channel = lane - 6
+    inner = []
+    for name, (owner, datapath, _) in domains.items():
+        if owner is not None or name == "free" or not datapath:
+            continue
+        parent = parents.get(name, "")
+        if f"g_gate[{lane}]" in parent or (name.startswith("u_flux.") and not parent and f"[{channel}]" in name):
+            inner.append((name, datapath))
+    return inner
+
+
 def pulse_cycles(pulses):
     """Cycles in which at least one of ``pulses`` plays a sample."""
     cycles = set()
@@ -89,21 +137,19 @@ def pulse_cycles(pulses):
     return cycles
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def idle_activity(dut):
-    """Share of datapath flops clocked per cycle over 20 us with empty queues, after a program."""
-    domains, free_rows = read_flop_table()
-    block = PowerBlock(dut)
-    setup = power_setup(WARM_UP)
-    await block.bring_up(setup)
-    await block.run()
-    await block.finish()
-    await ClockCycles(dut.clk, SETTLE_CYCLES)
+async def idle_stretch(block, table):
+    """Clock every flop of the flop table over IDLE_CYCLES from now; return the stretch's figures.
 
+    Lane domains take their cycles from ACTIVITY, read before and after, so
+    the span is the bench cycles between those reads. Gates inside units are
+    watched cycle by cycle, a nested one together with the gates above it.
+    """
+    domains, free_rows, parents = table
+    dut = block.dut
     unit_gates = [name for name, (lane, _, _) in domains.items() if lane is None and name != "free"]
     first_cycle = block.bench.cycle
     enabled_before, _ = await activity(block.host)
-    gate_counter = cocotb.start_soon(count_gate_cycles(dut, unit_gates, IDLE_CYCLES))
+    gate_counter = cocotb.start_soon(count_gate_cycles(dut, unit_gates, IDLE_CYCLES, parents))
     await ClockCycles(dut.clk, IDLE_CYCLES)
     last_cycle = block.bench.cycle
     enabled_after, _ = await activity(block.host)
@@ -117,6 +163,7 @@ async def idle_activity(dut):
     clocked = {"datapath": 0, "all": 0}
     total = {"datapath": 0, "all": 0}
     by_unit = {}
+    by_domain = {}
     for name, (lane, datapath, every) in sorted(domains.items()):
         if name == "free":
             cycles = span
@@ -125,6 +172,7 @@ async def idle_activity(dut):
             cycles = gate_cycles[name] * span / IDLE_CYCLES
         else:
             cycles = min(enabled[lane], span)
+        by_domain[name] = cycles
         for kind, flops in (("datapath", datapath), ("all", every)):
             clocked[kind] += flops * cycles
             total[kind] += flops
@@ -154,8 +202,145 @@ async def idle_activity(dut):
     dut._log.info("flops clocked per idle cycle by unit\n" + "\n".join(lines))
     open_gates = [f"{name} {cycles}" for name, cycles in sorted(gate_cycles.items()) if cycles]
     dut._log.info(f"unit gates open in the idle stretch (cycles of {IDLE_CYCLES}): {open_gates}")
-    if share["datapath"] > IDLE_SHARE_LIMIT:
-        block.faults.add(f"idle datapath activity {100 * share['datapath']:.2f}% is above the 3% target")
+    return Stretch(first_cycle, last_cycle, span, enabled, share, total, by_domain)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def idle_activity(dut):
+    """Share of datapath flops clocked per cycle over 20 us with empty queues, after a program, every filter disabled."""
+    table = read_flop_table()
+    block = PowerBlock(dut)
+    setup = power_setup(WARM_UP)
+    await block.bring_up(setup)
+    await block.run()
+    await block.finish()
+    await ClockCycles(dut.clk, SETTLE_CYCLES)
+    block.faults.check("FILTER_SETTLING with every filter disabled", await block.host.read64(FILTER_SETTLING), 0)
+
+    stretch = await idle_stretch(block, table)
+    datapath = stretch.share["datapath"]
+    if datapath > IDLE_SHARE_LIMIT:
+        block.faults.add(f"idle datapath activity {100 * datapath:.2f}% is above the 3% target")
+    if datapath >= RELEASE_SHARE:
+        block.faults.add(f"idle datapath activity {100 * datapath:.3f}% is worse than the 0.61% of release 1.0")
+    block.faults.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def idle_activity_filters_settling(dut):
+    """The idle stretch right after a flux step on every channel with every filter enabled.
+
+    The 3% target is measured and reported, not asserted, because how long
+    sixteen tails keep their lanes running depends on the lines. What the
+    specification promises is asserted: the bus against the model, every
+    lane clocked while its filter settles and gated right after, ACTIVITY
+    counting exactly those cycles, FILTER_SETTLING, and a flux lane that
+    clocks fewer flops while it settles than while it plays.
+    """
+    table = read_flop_table()
+    domains, _, parents = table
+    rng = random.Random(f"{SEED}-lines")
+    block = PowerBlock(dut)
+    setup = power_setup(STEPS)
+    for channel in range(16):
+        # channel 0 takes the slowest tail of the range, 5% at 2 us
+        stages = [(0.05, 2000.0), (0.05, 20.0)] if channel == 0 else line_stages(rng)
+        set_line(setup.calibration, channel, stages)
+        setup.calibration.flux_scale[channel] = rng.randint(0x3000, 0x7FFF)
+    setup.version = setup_version(setup.calibration)
+    await block.bring_up(setup)
+
+    total_before, _ = await activity(block.host)
+    cursor = await block.run()
+    await block.host.wait_drained()
+    block.faults.check("FILTER_SETTLING right after the steps", await block.host.read64(FILTER_SETTLING), 0xFFFF)
+    stretch = await idle_stretch(block, table)
+
+    # Every filter settles within the specification's bound
+    bounds = [FluxFilter(*setting_of(setup, channel)[1:]).settle_bound() for channel in range(16)]
+    limit = block.bench.cycle + max(bounds) + 64
+    while await block.host.read64(FILTER_SETTLING):
+        if block.bench.cycle > limit:
+            block.faults.add("FILTER_SETTLING never cleared within the settle bound")
+            break
+        await ClockCycles(dut.clk, 64)
+    await ClockCycles(dut.clk, TAIL)
+    total_after, _ = await activity(block.host)
+    last = block.bench.cycle
+    expected = block.expect(setup, cursor, last)
+    block.compare_dac(expected, block.run_cycle(cursor), last)
+
+    # Settling cycles from the model, per channel, in timebase cycles
+    first = block.bench.timebase_cycle(block.run_cycle(cursor))
+    steps = {pulse.lane - 6: pulse.time >> 2 for pulse in expected.pulses if pulse.lane >= 6}
+    if any(pulse.time & 3 for pulse in expected.pulses):
+        block.faults.add("a step does not start on the first sample of its cycle")
+    settle = []
+    for channel in range(16):
+        unsettled = [cycle for cycle in range(first, block.bench.timebase_cycle(last) + 1)
+                     if expected.settling(cycle) >> channel & 1]
+        if not unsettled or channel not in steps:
+            block.faults.add(f"channel {channel}: the model shows no step or no settling")
+            settle.append(None)
+            continue
+        settle.append(unsettled[-1])
+        moved = steps[channel] + (STEP_LENGTH - 1) // 4
+        if unsettled[-1] - moved > bounds[channel]:
+            block.faults.add(f"channel {channel}: the model settles {unsettled[-1] - moved} cycles after its input "
+                             f"last moved, past the bound of {bounds[channel]}")
+        if unsettled != list(range(unsettled[0], unsettled[-1] + 1)):
+            block.faults.add(f"channel {channel}: the model settles and unsettles again without a pulse")
+
+    # The lane runs from its wake to the settled cycle, then gates
+    totals = [after - before for before, after in zip(total_before, total_after)]
+    extra = []
+    for channel in range(16):
+        if settle[channel] is None:
+            continue
+        lane = 6 + channel
+        needed = settle[channel] - (steps[channel] - WAKE_LEAD) + 1
+        extra.append(totals[lane] - needed)
+        if not 0 <= totals[lane] - needed <= GATE_SLACK:
+            block.faults.add(f"lane {lane}: ACTIVITY counted {totals[lane]} cycles, the lane is needed for {needed} "
+                             f"(wake to settled), at most {GATE_SLACK} more allowed")
+    if len(set(extra)) > 1:
+        block.faults.add(f"flux lanes run {sorted(set(extra))} cycles past their settled cycle, not one fixed number, "
+                         "so ACTIVITY does not count the settling cycles exactly")
+
+    # In the stretch, cycles the model needs against those counted
+    stretch_first = block.bench.timebase_cycle(stretch.first)
+    stretch_last = block.bench.timebase_cycle(stretch.last)
+    report = []
+    for channel in range(16):
+        lane = 6 + channel
+        needed = sum(1 for cycle in range(stretch_first, stretch_last + 1) if expected.settling(cycle) >> channel & 1)
+        report.append(f"channel {channel}: settled {settle[channel] - stretch_first if settle[channel] else None} "
+                      f"cycles into the stretch, {stretch.enabled[lane]} lane cycles counted, {needed} unsettled")
+    dut._log.info("settling per channel\n" + "\n".join(report))
+
+    # Inside a settling flux lane only part of its flops may run
+    flux_bits = {lane: domains[f"lane{lane}"][1] for lane in range(6, 22)}
+    settling_bits = []
+    for lane in range(6, 22):
+        cycles = stretch.enabled[lane]
+        if not cycles:
+            continue
+        inner = flux_inner_gates(domains, parents, lane)
+        inner_clocked = sum(bits * stretch.by_domain[name] for name, bits in inner)
+        inner_total = sum(bits for _, bits in inner)
+        per_cycle = flux_bits[lane] + inner_clocked / cycles
+        settling_bits.append(per_cycle)
+        if not inner or inner_clocked >= inner_total * cycles:
+            block.faults.add(f"lane {lane}: no flop behind a gate of its own stays still while the filter settles "
+                             f"({inner_total} bits behind inner gates)")
+    mean_bits = sum(settling_bits) / len(settling_bits) if settling_bits else 0
+    lane_cycles = sum(stretch.enabled[6:22])
+    dut._log.info(
+        f"filters settling: datapath {100 * stretch.share['datapath']:.2f}% (target 3%), all flops "
+        f"{100 * stretch.share['all']:.2f}%, {lane_cycles} flux lane cycles in {stretch.span} cycles "
+        f"({lane_cycles / stretch.span:.2f} lanes on per cycle), {mean_bits:.0f} datapath bits clocked per settling "
+        f"lane cycle, lanes run {sorted(set(extra))} cycles past settled"
+    )
     block.faults.finish()
 
 
