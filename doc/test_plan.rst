@@ -740,8 +740,18 @@ Power manager
        ``one_read_one_write_random``, also with the macro models
        (``wrappers_macros``)
    * - At most 3% of datapath flops clocked over 20 µs with empty queues,
-       weighted by the flop table of ``make flop-domains``
+       weighted by the flop table of ``make flop-domains``, with every
+       flux filter disabled and no worse than the 0.61% of release 1.0. A
+       gate on another gate's clock counts the cycles in which it and every
+       gate above it are open
      - ``top_power: idle_activity``
+   * - The same stretch right after a flux step on every channel with every
+       filter enabled: every flux word against the model, each flux lane
+       clocked from its wake to its filter's settled cycle and then gated
+       within eight cycles, by one count for all channels, FILTER_SETTLING,
+       and part of each settling lane behind a gate that stays shut. The
+       shares are logged against the 3% target, which is not asserted here
+     - ``top_power: idle_activity_filters_settling``
    * - Gates of the bank, host port, pipeline, lane counters, merge stages,
        window stages, issue, flux read word, results and the readout's muted
        slots open for every write, select, push, load and reset, and nothing
@@ -827,7 +837,8 @@ Top level
      - ``top_review: core_reset_with_records_pending``
    * - Random programs (ALU work, loops, scratchpad, bundles of up to four
        masked operations, mask writes, measurements on both feedlines,
-       conditions, fetch and branch, shots, halts on errors), 20 seeds
+       conditions, fetch and branch, shots, halts on errors), 20 seeds, with
+       the flux filter enabled on up to four random channels per program
      - ``top_random: random_programs``
    * - Random programs with random stalls on all five AXI channels and host
        traffic during the run (status, results, record pops, shadow writes,
@@ -903,6 +914,13 @@ Top level
    * - Branch feedback at 48 cycles for both outcomes, and the smallest lead
        on time for each branch path
      - ``top_latency: branch_feedback``
+   * - Conditional flux pulses on eight filtered channels start exactly 20
+       cycles after their windows for both outcomes, a lead of 19 is
+       unresolved on every channel, and every flux word matches the model
+     - ``top_latency: conditional_flux_filtered``
+   * - Branch feedback to a flux pulse on a filtered channel at 48 cycles,
+       for both outcomes
+     - ``top_latency: branch_feedback_flux_filtered``
    * - Phase after wake: gated and GATE_FORCE runs give the same DAC words
        as each other and the model, with long gaps, frame updates while
        gated and phase updates on a pulse's first sample
@@ -969,6 +987,12 @@ sample. The feedline samples come from the device model with the outcome
 chosen per window, on readout tones placed on a grid of 1/64 cycle per sample
 so that the tones of a feedline do not leak into each other's 64-sample
 windows.
+On a filtered flux channel the tails of earlier pulses still move the bus by
+a few LSB a sample, so the pulse starts at the first sample that jumps by
+more than 1,000 LSB from the one before. Both flux pulses begin with a
+sample of several thousand LSB, which the filter passes through its first
+tap. These channels correct a modelled line of two distortions, and every
+flux word is compared with the model.
 Branch feedback is searched from 44 down to 30 cycles for each outcome, since
 the two outcomes take different branch paths. Below 48 cycles a pulse may be
 late, which is legal, so the test only requires that it either plays exactly
@@ -1085,6 +1109,23 @@ lane a pulse or window, dropped, late or muted ones included. The
 enabled-cycle count depends on gating and is only checked to be no smaller
 than the start count.
 
+Each random program enables the flux filter on zero to four channels, drawn
+from a stream of its own so that the rest of the case is the one the seed
+gave before. Half the settings invert a modelled line of one or two
+distortions (amplitudes of 1% to 5%, time constants of 20 ns to 2 µs), some
+with a short response corrected by the taps. The other half draw poles up to
+the limit and beyond it, gains of either sign and taps around the identity,
+some with sections off or with taps anywhere in their range, so outputs can
+saturate. A commit loads a filter with the word in flight, which still holds
+the offset from before that commit, so filters committed together with the
+first offsets would start on a step. The filters therefore go in a second
+commit of their own, after which FILTER_DIRTY must read zero, and the model
+starts them settled. FILTER_SETTLING is compared after each program with the
+model's register within eight cycles of the read. In the cycles of a core
+reset a filtered channel may show the tail it would have played or the
+settled value of its offset, and the test computes the tail from a copy of
+the model's channel.
+
 ``make test-random-long SEEDS=200`` runs the first test over more seeds
 outside CI, split into ``SHARDS`` runs (the number of cores by default) of
 consecutive seeds, each in ``build/long/random/shard-N``. The first program
@@ -1122,6 +1163,23 @@ commit changes the tone frequencies, and every DAC word from SYNC to the end
 and every record is compared bit-exact with the model, as in the random
 programs. Each record's version must also lie between the VERSION reads
 around its time.
+
+Every shot also plays a flux pulse on the channels of its XY qubits, which
+either returns to zero or ends on a level the channel holds. Each version
+writes the filter registers of up to three channels, mostly channels the
+program pulses, with a line's correction, the identity or the filter
+disabled. Time constants stay within 300 ns in most settings and reach 2 µs
+in about one in seven, so a wait stays under about 9,000 cycles. Bring-up
+commits version 1 without filters and then version 2, which enables the
+filter of every channel the program pulses, for the reason given for the
+random programs. FILTER_DIRTY must read exactly the channels a version wrote,
+and zero after bring-up. The model loads
+the written channels at the copy, and it reports a copy that takes a channel
+whose tail still runs. The test also requires that at least one copy starts
+within eight cycles of a written channel settling, so the wait is exercised.
+Before a COMMIT to a stopped or halted block the host waits until
+FILTER_SETTLING clears for the written channels, so that copy starts in the
+cycle after the write, as the specification gives for a settled block.
 
 ``make test-commit-full`` runs 2,000 commits as 40 runs of 50
 (``COMMIT_PIECE``), at most ``SHARDS`` at once (the number of cores by
