@@ -147,9 +147,9 @@ Longer runs stay outside CI:
 
 | Target | What it runs | Last run |
 | --- | --- | --- |
-| `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run) |
-| `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run) |
-| `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 2 minutes |
+| `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1, a short run of 4 seeds (`SEEDS=4 SHARDS=2`) passed on 5f3c502, and the full run is still to be made |
+| `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 2 pieces of 10 (`COMMITS_FULL=20 COMMIT_PIECE=10 SHARDS=2`) passed on 5f3c502, 24 copies and 1,368 records, and the full run is still to be made |
+| `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 3.3 minutes on the release 1.1 RTL |
 | `make synth` | full-size synthesis and timing of `rqc_top` | 3,147,830 cells on the release RTL, the layout estimate meets 360 MHz with 7 ps to spare; 27 minutes and 10.9 GB on one thread (see `syn/README.rst`) |
 | `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit passes on the release RTL: ten units in one call in 25 minutes and 4.2 GB at the peak, and tone synthesis alone in 7 minutes of layout and 6 minutes of equivalence check (11.9 GB in its largest process); see `syn/README.rst` |
 | `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the release RTL (495,093 cells) in 11.7 minutes, 8.4 GB at the peak |
@@ -164,14 +164,15 @@ Longer runs stay outside CI:
 | Tone SFDR, single tone, 8,192-point FFT | at least 84 dBc | 120.0 dBc on a bin, 122.2 to 123.2 dBc between bins | `make test-tone_synth`, `make test-tone_synth8` |
 | Error against the double-precision tone sum | at most 2 LSB | 0.60 LSB (four tones), 0.62 LSB (eight tones) | `make test-tone_synth`, `make test-tone_synth8` |
 | Assignment error, 2,000 shots of 32-cycle windows | within binomial bounds of erfc | inside the 99.9% bounds on all 16 tones | `make test-readout` |
-| Idle activity, 20 us with empty queues after a program | at most 3% of datapath flops clocked per cycle | 0.61% of 176,999 datapath flop bits; 1.04% of all 383,119 flop bits (12.4% before the unit gates of this release), every other bit behind a closed gate | `make test-top_power`, `make flop-domains` |
+| Idle activity, 20 us with empty queues after a program, every flux filter disabled | at most 3% of datapath flops clocked per cycle | 0.50% of 221,527 datapath flop bits (release 1.0: 0.61% of 176,999); 0.85% of all 478,864 flop bits, every other bit behind a closed gate, on the RTL of 5f3c502 | `make test-top_power` (`idle_activity`), `make flop-domains` |
+| Idle activity, 20 us from the cycle the queues are empty, right after a flux step on every channel with every filter enabled (two distortions per line, up to 5% and 2 us) | at most 3% of datapath flops clocked per cycle | 1.86% of 221,527 datapath flop bits; 1.59% of all 478,864 flop bits; 8.44 flux lanes clocked per cycle while their filters settle, 365 datapath bits per settling lane cycle, each lane gated one cycle after its filter settles, on the RTL of 5f3c502 | `make test-top_power` (`idle_activity_filters_settling`) |
 | Lane cycles per pulse beyond the pulse, random single-qubit layers on all 16 qubits | at most 8 | 7.80 at worst, counted per cycle that starts pulses | `make test-top_power` |
 | Phase after wake, gated against GATE_FORCE | bit-identical | 11,379 cycles of DAC words identical, both equal to the model | `make test-top_power` |
-| Conditional pulse, last window sample to first DAC sample | 20 cycles | 20 cycles, both outcomes, both feedlines (19 is unresolved) | `make test-top_latency` |
-| Branch feedback, same measure | at most 48 cycles | on time at 48 for both outcomes; smallest lead on time 35 cycles (branch not taken), 37 (taken) | `make test-top_latency` |
+| Conditional pulse, last window sample to first DAC sample | 20 cycles | 20 cycles, both outcomes, both feedlines (19 is unresolved); the same on eight filtered flux channels | `make test-top_latency` |
+| Branch feedback, same measure | at most 48 cycles | on time at 48 for both outcomes; smallest lead on time 35 cycles (branch not taken), 37 (taken); on time at 48 for both outcomes to a flux pulse on a filtered channel | `make test-top_latency` |
 | Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
-| Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program; 200 of 200 in the long run | `make test-top_random`, `make test-random-long SEEDS=200` |
-| Random commits with no mixed version | none mixed | 8 commits in CI and all 2,000 in the long run, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included | `make test-top_commit`, `make test-commit-full` |
+| Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run on the release RTL | `make test-top_random`, `make test-random-long SEEDS=200` |
+| Random commits with no mixed version | none mixed | 8 commits in CI and all 2,000 in the long run on the release RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels | `make test-top_commit`, `make test-commit-full` |
 | Line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% of lines (472 of 472), 99.4% of branches (1,436 of 1,445), 68 of 68 cover points | `make coverage` |
 | Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 32 proof and cover tasks of `formal/` passed, every clock gate among them | `make formal` |
 | Mutants killed | all, at most two waived | 28 of 31 rows killed, each on the one test case its row names; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` | `make mutants`, `make mutants-prove` |
