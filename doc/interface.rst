@@ -573,10 +573,13 @@ cycle, the write is done first and the read returns the written value.
 A single-beat read of the results, histogram or calibration window, or of
 LANE_CNT and ACTIVITY, reaches its unit in the third cycle after the one
 whose closing edge accepts its AR beat, when the read engine has no earlier
-beat and no write holds the register bus. A RECORD_HI read takes the record
-FIFO as it is at the start of that cycle, so one that reaches results in the
-cycle in which a record arrives at an empty FIFO reads zero and pops nothing,
-and the record stays for the next read.
+beat and no write holds the register bus. A read of RESULT or of an active
+calibration register returns the value the register holds in that cycle, so
+a RESULT read that reaches results in cycle ``W + 9`` of its window returns
+the result before. A RECORD_HI read takes the record FIFO as it is at the
+start of that cycle, so one that reaches results in the cycle in which a
+record arrives at an empty FIFO reads zero and pops nothing, and the record
+stays for the next read.
 
 Core states
 -----------

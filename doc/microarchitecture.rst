@@ -1413,7 +1413,8 @@ counts. A core reset sets both counts to the smaller one, which drops a marker
 that only one feedline had passed.
 
 The register bus is answered two cycles after the request, with the values
-of the cycle after it. ``RECORD_LO`` and ``RECORD_HI`` return zero when the
+of the cycle after it, but a ``RESULT`` read returns the result register of
+the request cycle. ``RECORD_LO`` and ``RECORD_HI`` return zero when the
 FIFO was empty in the request cycle, and only a read of ``RECORD_HI`` from a
 non-empty FIFO pops. HIST_CFG and SNAPSHOT take writes in the request cycle,
 and other writes are acknowledged and ignored.

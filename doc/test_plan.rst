@@ -907,6 +907,11 @@ Top level
        is held 1 to 5 cycles behind its W beat or the other way round: the
        run takes effect in the cycle after the write cycle that the pins give
      - ``top_meet: write_cycle_with_b_held_or_aw_late``
+   * - RESULT[0] reaching results from two cycles before to two cycles after
+       ``W + 10`` of its window, and active TONE[0] reaching the bank from two
+       cycles before to two cycles after ``S + 2`` of a COMMIT on a drained
+       block: the old value before, the new one from that cycle on
+     - ``top_meet: read_timing_of_results_and_calibration``
    * - Active reset on both feedlines: conditional pulses start exactly 20
        cycles after their windows for both outcomes, and leads of 17 to 19
        cycles are unresolved

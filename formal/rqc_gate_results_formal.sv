@@ -107,8 +107,8 @@ module rqc_gate_results_formal (
   };
   wire [16*(STAGED_W+3)-1:0] build_group = {u.build_data_reg, u.build_rank_reg};
   wire [`RQC_RES_DROPS_W-1:0] drops_group = u.record_drops;
-  wire [HIST_CFG_W+65:0] bus_group = {
-    u.hist_cfg_reg, u.request_empty, u.hist_read_reg, u.rb_res_rdata
+  wire [HIST_CFG_W+`RQC_RR_W+65:0] bus_group = {
+    u.hist_cfg_reg, u.request_empty, u.request_result, u.hist_read_reg, u.rb_res_rdata
   };
   wire [DEPTH*STAGED_W-1:0] stage_group = {
     u.u_stage.entry[3], u.u_stage.entry[2], u.u_stage.entry[1], u.u_stage.entry[0]

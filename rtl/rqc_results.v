@@ -386,6 +386,7 @@ module rqc_results #(
   wire [REC_W-1:0] head_record;
   reg request_reg;
   reg request_empty;
+  reg [RR_W-1:0] request_result;
   wire pop = request_reg && !rb_we && !request_empty && rb_addr[19:12] == PAGE_RESULTS &&
       rb_addr[11:0] == `RQC_RES_RECORD_HI;
 
@@ -616,10 +617,13 @@ module rqc_results #(
     end
   end
 
+  // RESULT and the record words answer with their state in the request
+  // cycle, because that is the cycle in which a host read reaches the unit.
   always @(posedge bus_clk) begin
     if (rb_res_req) begin
-      request_empty <= held == {COUNT_W{1'b0}};
-      hist_read_reg <= hist_read;
+      request_empty  <= held == {COUNT_W{1'b0}};
+      request_result <= result_reg[{rb_addr[6:3], 4'd0}+:RR_W];
+      hist_read_reg  <= hist_read;
     end
   end
 
@@ -653,7 +657,7 @@ module rqc_results #(
       read_data = hist_read_reg ? hist_rdata : 64'd0;
     end else if (rb_addr[19:12] == PAGE_RESULTS) begin
       if (rb_addr[11:0] < OFFSET_RESULT_END) begin
-        read_data[RR_W-1:0] = result_reg[{rb_addr[6:3], 4'd0}+:RR_W];
+        read_data[RR_W-1:0] = request_result;
       end else if (rb_addr[11:7] == OFFSET_EXCITED[11:7]) begin
         read_data = snap_ready ? excited_word : 64'd0;
       end else if (rb_addr[11:9] == OFFSET_IQ[11:9]) begin

@@ -51,7 +51,7 @@ bind rqc_results rqc_gate_group_chk #(
 );
 
 bind rqc_results rqc_gate_group_chk #(
-    .WIDTH(HIST_CFG_W + 66)
+    .WIDTH(HIST_CFG_W + `RQC_RR_W + 66)
 ) u_bus_gate_twin (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -59,7 +59,7 @@ bind rqc_results rqc_gate_group_chk #(
     .en       (bus_en),
     .test_mode(test_mode),
     .request  (rb_res_req || request_reg || !rst_n || !core_rst_n),
-    .words    ('{{hist_cfg_reg, request_empty, hist_read_reg, rb_res_rdata}})
+    .words    ('{{hist_cfg_reg, request_empty, request_result, hist_read_reg, rb_res_rdata}})
 );
 
 bind rqc_record_stage rqc_gate_group_chk #(

@@ -525,3 +525,79 @@ async def write_cycle_with_b_held_or_aw_late(dut):
             dut._log.info(f"{label}: AW in {accepted['aw']}, W in {accepted['w']}, performed in {cycles[-1]}")
     top.faults.finish()
 
+
+async def read_reaching(top, address, reach, ar_delay):
+    """A single-beat read planned to reach its unit in bench cycle ``reach``; returns (value, cycle reached)."""
+    while top.bench.cycle < reach - 3 - ar_delay:
+        await FallingEdge(top.dut.clk)
+    mark = top.ports.mark()
+    response = await top.host.axi.read(address, 8)
+    reached = top.ports.transfers("ar", mark)[0].cycle + 3
+    return int.from_bytes(bytes(response.data), "little"), reached
+
+
+async def read_delay(top):
+    """Cycles from the call of a read on an idle port to the acceptance of its AR beat."""
+    await FallingEdge(top.dut.clk)
+    called = top.bench.cycle
+    mark = top.ports.mark()
+    await top.host.axi.read(hostlib.RESULTS + hostlib.RESULT, 8)
+    return top.ports.transfers("ar", mark)[0].cycle - called
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def read_timing_of_results_and_calibration(dut):
+    """RESULT reads around the cycle a result is first seen, and active calibration reads around a commit."""
+    top = Top(dut)
+    setup = setup_for("QBUNDLE 1, wait 0\n MEAS 0x0001\nHALT\n", weight_qubits=(0,))
+    await top.bring_up(setup)
+    host = top.host
+    ar_delay = await read_delay(top)
+    result = hostlib.RESULTS + hostlib.RESULT
+
+    # A window of 32 samples at CURSOR_START is seen in RESULT[0] from W + 10
+    seen = set()
+    for planned in (-2, -1, 0, 1, 2):
+        old = await host.read64(result)
+        cursor = await top.run()
+        last_sample = (cursor + 31) >> 2
+        reach = top.bench.bench_cycle(last_sample + 10 + planned)
+        value, reached = await read_reaching(top, result, reach, ar_delay)
+        offset = top.bench.timebase_cycle(reached) - (last_sample + 10)
+        seen.add(offset)
+        label = f"RESULT[0] reaching results {offset} cycles after W + 10"
+        if offset < 0:
+            top.faults.check(f"{label}: old value", value, old)
+        else:
+            top.faults.check(f"{label}: sequence number", value >> 8 & 0xFF, (old >> 8) + 1 & 0xFF)
+        await top.finish()
+        await host.pop_records()
+    if {-1, 0, 1} - seen:
+        top.faults.add(f"RESULT offsets {sorted({-1, 0, 1} - seen)} not reached, only {sorted(seen)}")
+
+    # COMMIT on the drained block, three writes behind a filler: the copy
+    # starts in S = P + 1 and the registers are active from S + 2
+    seen = set()
+    active = hostlib.CAL_ACTIVE
+    for planned in (-2, -1, 0, 1, 2):
+        old = await host.read64(active)
+        new = old ^ (0x0101_0101 << (planned + 2))
+        await host.write64(hostlib.CAL_SHADOW, new)
+        mark = top.ports.mark()
+        writes = cocotb.start_soon(back_to_back(host, [filler()] * 3 + [ctrl(hostlib.CTRL_COMMIT)]))
+        while not write_cycles(top, mark):
+            await FallingEdge(dut.clk)
+        activation = write_cycles(top, mark)[0] + 3 + 3
+        value, reached = await read_reaching(top, active, activation + planned, ar_delay)
+        await writes
+        cycles = write_cycles(top, mark)
+        if cycles[-1] != cycles[0] + 3:
+            top.faults.add(f"writes performed in cycles {cycles}, not one a cycle")
+        offset = reached - (cycles[-1] + 3)
+        seen.add(offset)
+        await top.wait_commit()
+        label = f"active TONE[0] reaching the bank {offset} cycles after S + 2"
+        top.faults.check(label, value, new if offset >= 0 else old)
+    if {-1, 0, 1} - seen:
+        top.faults.add(f"calibration offsets {sorted({-1, 0, 1} - seen)} not reached, only {sorted(seen)}")
+    top.faults.finish()

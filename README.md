@@ -236,7 +236,6 @@ reason.
   `record_read_meets_arrival`) take their reference cycle from an internal
   signal, because the specification gives no cycle at the pins for the
   commit of a halting instruction or for a record's arrival in the FIFO.
-  The read timing is tested on RECORD_HI only.
 - The gate-level Bell-state copy compares the scratchpad's words 0 and 1
   only, because the rest are never written and stay unknown at gate level.
   Synthesis of a reduced top turns registers that no tone drives into
