@@ -456,11 +456,12 @@ module rqc_flux_filter #(
   end
 
   // Settled value of a load, sat16((D x + 2^13) >>> 14)
-  // Both operands come from registers: D from the calibration bank and x from
-  // the load word or, in a core reset, the offset of the cycle before. The
+  // D comes from the calibration bank and x from the load word, both
+  // registers. A core reset takes the live offset, as release 1.0 did, which
+  // leaves the multiply, its rounding and the clamp after the port. The
   // operand is held at zero outside a load, so the multiplier only switches
   // when it is used.
-  wire [SAMPLE_W-1:0] settle_x = core_reset ? offset_seen_reg : load_sample;
+  wire [SAMPLE_W-1:0] settle_x = core_reset ? offset : load_sample;
   wire [SAMPLE_W-1:0] settle_operand = (enable && refill) ? settle_x : {SAMPLE_W{1'b0}};
   wire signed [SETTLE_W-1:0] settle_tap_sum = $signed(
       {{(SETTLE_W - TAP_SUM_W) {tap_sum[TAP_SUM_W-1]}}, tap_sum}
