@@ -1144,10 +1144,8 @@ active offset where release 1.0 showed the offset, with the same cycles (see
 Reset domains), and the filter leaves the reset settled. The filter takes
 ``x = O`` for every DAC cycle up to ``E + 5``, where ``E`` is the last cycle of
 the core reset, whatever the channel presented in the reset's first cycle, so
-the bus shows that settled value up to ``E + 4``. The settled value shown in a
-core reset is that of the offset active in the cycle before, so a commit that
-moves the offset during a core reset reaches the bus one cycle later. A
-clamped settled value sets SAT, after a core reset as after a load. A block
+the bus shows that settled value up to ``E + 4``. A clamped settled value
+sets SAT, after a core reset as after a load. A block
 reset clears the calibration, so every filter is disabled and every flux bus
 is zero.
 

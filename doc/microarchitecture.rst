@@ -1078,7 +1078,7 @@ section register, and writes the settled value under the new taps into
 first word computed from the loaded history reaches the DAC register in
 ``S + 6``. A core reset does the same in every cycle with ``x = O``, so after
 its last cycle ``E`` the history, and with it DAC cycle ``E + 5``, is ``O``.
-The settled value it shows uses the offset copy of the cycle before.
+The settled value it shows uses the live offset.
 A block reset zeroes every register. With the filter disabled the core reset
 writes ``O`` to the bus and clears the ``w`` delay, as release 1.0 did.
 
