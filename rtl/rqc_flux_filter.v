@@ -576,14 +576,12 @@ module rqc_flux_filter #(
     end
   end
 
-  // The flag refers to the word on the bus: in cycle C the flags of x of DAC
-  // cycles C - 2 to C sit in stages 5 to 3, and L[C] and L[C - 1] in the
-  // state and nonzero registers of each section.
+  // The flag refers to the word on the bus. In cycle C - 1 the flags of x of
+  // DAC cycles C - 2 to C sit in stages 5 to 3, and each section holds L[C] in
+  // its state register and whether L[C - 1] is zero in its nonzero register.
   reg settled_reg;
-  wire settled_next =
-      !rst_n || core_reset || !enable ? 1'b1 :
-      load_now ? 1'b1 :
-      steady_reg[3] && steady_reg[4] && flat_reg[5] && (&section_quiet);
+  wire settled_next = !rst_n || core_reset || !enable || load_now ||
+      (steady_reg[3] && steady_reg[4] && flat_reg[5] && (&section_quiet));
 
   always @(posedge lane_clk) begin
     settled_reg <= settled_next;
