@@ -187,6 +187,7 @@ class Bench:
         self.write("test_mode", self.test_mode)
         self.write("enable", now.enable)
         self.write("taps", taps)
+        self.write("tap_sum", sum((tap ^ 0x8000) - 0x8000 for tap in now.config.taps) & 0x7FFFF)
         self.write("section_on", on)
         self.write("coef_a", coef_a)
         self.write("coef_b", coef_b)
