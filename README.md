@@ -164,8 +164,8 @@ Longer runs stay outside CI:
 | Tone SFDR, single tone, 8,192-point FFT | at least 84 dBc | 120.0 dBc on a bin, 122.2 to 123.2 dBc between bins | `make test-tone_synth`, `make test-tone_synth8` |
 | Error against the double-precision tone sum | at most 2 LSB | 0.60 LSB (four tones), 0.62 LSB (eight tones) | `make test-tone_synth`, `make test-tone_synth8` |
 | Assignment error, 2,000 shots of 32-cycle windows | within binomial bounds of erfc | inside the 99.9% bounds on all 16 tones | `make test-readout` |
-| Idle activity, 20 us with empty queues after a program, every flux filter disabled | at most 3% of datapath flops clocked per cycle | 0.50% of 221,527 datapath flop bits (release 1.0: 0.61% of 176,999); 0.85% of all 478,864 flop bits, every other bit behind a closed gate, on the RTL of 5f3c502 | `make test-top_power` (`idle_activity`), `make flop-domains` |
-| Idle activity, 20 us from the cycle the queues are empty, right after a flux step on every channel with every filter enabled (two distortions per line, up to 5% and 2 us) | at most 3% of datapath flops clocked per cycle | 1.86% of 221,527 datapath flop bits; 1.59% of all 478,864 flop bits; 8.44 flux lanes clocked per cycle while their filters settle, 365 datapath bits per settling lane cycle, each lane gated one cycle after its filter settles, on the RTL of 5f3c502 | `make test-top_power` (`idle_activity_filters_settling`) |
+| Idle activity, 20 us with empty queues after a program, every flux filter disabled | at most 3% of datapath flops clocked per cycle | 0.50% of 221,527 datapath flop bits (release 1.0: 0.61% of 176,999); 0.85% of all 478,880 flop bits, every other bit behind a closed gate, on the RTL of 3309d0e | `make test-top_power` (`idle_activity`), `make flop-domains` |
+| Idle activity, 20 us from the cycle the queues are empty, right after a flux step on every channel with every filter enabled (two distortions per line, up to 5% and 2 us) | at most 3% of datapath flops clocked per cycle | 1.86% of 221,527 datapath flop bits; 1.59% of all 478,880 flop bits; 8.44 flux lanes clocked per cycle while their filters settle, 365 datapath bits per settling lane cycle, each lane gated one cycle after its filter settles, on the RTL of 3309d0e | `make test-top_power` (`idle_activity_filters_settling`) |
 | Lane cycles per pulse beyond the pulse, random single-qubit layers on all 16 qubits | at most 8 | 7.80 at worst, counted per cycle that starts pulses | `make test-top_power` |
 | Phase after wake, gated against GATE_FORCE | bit-identical | 11,379 cycles of DAC words identical, both equal to the model | `make test-top_power` |
 | Conditional pulse, last window sample to first DAC sample | 20 cycles | 20 cycles, both outcomes, both feedlines (19 is unresolved); the same on eight filtered flux channels | `make test-top_latency` |
