@@ -1569,8 +1569,9 @@ itself counts as dirty for that check. Channels that are not dirty never
 delay a commit, whatever their tails, and the wait is bounded by the settle
 time of the dirty channels under their active settings. For example, if
 channel 3 is dirty and settles from cycle ``F`` on, FILTER_SETTLING clears
-in ``F + 1`` and, if nothing else holds the commit, ``S`` is ``F + 1``. In ``S + 2`` every dirty channel whose filter is
-enabled in the new version is loaded (see Predistortion filter).
+in ``F + 1`` and, if nothing else holds the commit, ``S`` is ``F + 1``. In
+``S + 2`` every dirty channel whose filter is enabled in the new version is
+loaded (see Predistortion filter).
 
 A shadow write to SECTION[c][k] that reaches the calibration bank in cycle
 ``W`` makes the bank derive that section's coefficients with its one

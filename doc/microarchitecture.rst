@@ -1606,7 +1606,10 @@ cycles. The host port's ``lane_busy``, and with it DRAINED and
 ``timeline_drained``, takes the units' vector alone, so a settling tail holds
 off no drain. The load pulse in ``S + 2`` needs no enable of its own,
 because ``copy_busy`` keeps every flux lane open from ``S + 1`` to
-``S + 257``.
+``S + 257``. Inside a flux lane the channel's envelope path gate
+(``u_front_gate``) and the filter's input, delay, section and output gates
+sit on the lane clock, so while a tail settles the lane gate is open but only
+the section states and the output stage take edges (see Flux).
 
 .. list-table::
    :header-rows: 1
