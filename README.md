@@ -34,9 +34,20 @@ interrupt.
                                ^ ADC        v DAC        v DAC
 ```
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of the block. It ships:
+This is release 1.1 of the block. It adds one feature to release 1.0: a
+predistortion filter at the end of every flux channel, which undoes the
+exponential tails and short ringing of the flux wiring so that a pulse
+reaches the qubit as programmed. Each filter has eight FIR taps and four
+exponential sections, runs four samples a cycle inside the flux lane's
+eight stages, and leaves every lead and latency figure of release 1.0 as it
+was. Its coefficients are calibration registers with shadow and active
+copies, and a commit that changes a filter waits for that channel's tail to
+settle, so no tail runs on two coefficient sets. A disabled filter leaves
+the flux bus exactly as in release 1.0.
+
+The release ships:
 
 - the RTL in `rtl/`: the top `rqc_top`, its ten units and their wrappers for
   RAMs and clock gates, with a file list per unit;
@@ -50,9 +61,10 @@ This is release 1.0 of the block. It ships:
 - the synthesis constraints and layout settings (`syn/`) and the notes on the
   tools and the steps each one runs (`tools/`).
 
-The RTL is feature complete against the requirements. Its known limits are
-listed under Known issues, and none of them is a data fault or a hang that a
-program keeping the specification's rules can meet.
+The RTL is feature complete against the requirements and the filter's
+specification. Its known limits are listed under Known issues, and none of
+them is a data fault or a hang that a program keeping the specification's
+rules can meet.
 
 ## Features
 
@@ -75,6 +87,15 @@ program keeping the specification's rules can meet.
   virtual-Z updates, two-bank envelope playback with flat tops, and one
   rounding after the tone sum.
 - Sixteen flux channels with scale, offset and hold.
+- A predistortion filter in every flux channel: eight FIR taps and four
+  exponential sections with time constants up to 2^15 samples (22.7 us),
+  bit-exact to the model and within 2 LSB of a double-precision filter,
+  settling in a bounded time that the specification gives per pole. The
+  calibration bank derives the block coefficients from each pole and gain
+  with one shared multiplier, marks the channels whose filters were written,
+  and holds a commit until those channels alone have settled. The model
+  holds the routine that turns a measured line's amplitudes and time
+  constants into taps, poles and gains.
 - Readout of two feedlines of eight tones with weighted kernels, windows of 32
   to 4,096 samples and rotate-and-threshold discrimination. A late window
   never runs late: it reports muted, in window order, with its queued time.
@@ -163,6 +184,9 @@ Longer runs stay outside CI:
 | --- | --- | --- | --- |
 | Tone SFDR, single tone, 8,192-point FFT | at least 84 dBc | 120.0 dBc on a bin, 122.2 to 123.2 dBc between bins | `make test-tone_synth`, `make test-tone_synth8` |
 | Error against the double-precision tone sum | at most 2 LSB | 0.60 LSB (four tones), 0.62 LSB (eight tones) | `make test-tone_synth`, `make test-tone_synth8` |
+| Flux filter against a double-precision filter with the same registers | bit-exact to the model, within 2 LSB | every word bit-exact to the model over random settings up to the pole limit, random pulse streams at all four positions, steps, flat tops and back-to-back pulses; 0.60 LSB at worst from SciPy | `make test-flux_filter` |
+| Flux filter settle at the pole limit (time constant 2^15 samples) | within the specification's bound of 102,220 cycles | settled 95,549 cycles after the last changed word | `make test-flux_filter` |
+| Corrected step at the line's output, two modelled distortions per line (up to 5%, 20 ns to 2 us), coefficients from the model's routine | every sample within 0.1% of the step height | 0.0045% at worst (10.25% without the filter) | `make test-top_filter` |
 | Assignment error, 2,000 shots of 32-cycle windows | within binomial bounds of erfc | inside the 99.9% bounds on all 16 tones | `make test-readout` |
 | Idle activity, 20 us with empty queues after a program, every flux filter disabled | at most 3% of datapath flops clocked per cycle | 0.50% of 221,527 datapath flop bits (release 1.0: 0.61% of 176,999); 0.85% of all 478,880 flop bits, every other bit behind a closed gate, on the RTL of 3309d0e | `make test-top_power` (`idle_activity`), `make flop-domains` |
 | Idle activity, 20 us from the cycle the queues are empty, right after a flux step on every channel with every filter enabled (two distortions per line, up to 5% and 2 us) | at most 3% of datapath flops clocked per cycle | 1.86% of 221,527 datapath flop bits; 1.59% of all 478,880 flop bits; 8.44 flux lanes clocked per cycle while their filters settle, 365 datapath bits per settling lane cycle, each lane gated one cycle after its filter settles, on the RTL of 3309d0e | `make test-top_power` (`idle_activity_filters_settling`) |
