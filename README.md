@@ -267,6 +267,26 @@ reason.
   known after reset than the RTL.
 - The gate-level runs hold `test_mode` low. The pin is driven high only in
   the RTL test `make test-top_test_mode`.
+- The flux filter's section state has no saturation. The specification
+  bounds it below 2^32 units for every supported pole and input, a bound
+  checker asserts that bound in every test, and so no test can drive a
+  saturated state. The output clamp and its SAT bit are tested.
+- The filter unit test does not compare the SAT bit during a reset or in the
+  three cycles after a load or a core reset, where the bus holds the settled
+  value. The top-level tests compare SAT from the registers only.
+- The gate proofs of the flux filter run at reduced size: the FIR part of
+  the input gate and the output gate at two taps, with one-bit taps and
+  three-bit coefficients, because at six and eight taps the induction did not
+  finish in several minutes. The concurrent twins of every filter gate run at
+  full size in the unit and top-level tests.
+- A flux channel may read one envelope word that it does not use when a new
+  pulse cuts the playing one, because the read for the cut pulse's next
+  cycle is issued before the cut is known. Removing it would need the pulse
+  a cycle earlier from the timeline.
+- The random commits wait for the written flux channels to settle before
+  a COMMIT to a stopped or halted block, so the calibration bank's own
+  settle wait is exercised there only at shot boundaries. The directed
+  top-level tests cover the wait on a stopped block.
 - CI time: `bash .ci/run` on a clean clone with an empty HOME passed in 21
   minutes on eight cores with nothing else running (116 CPU-minutes), and in
   58 minutes pinned to two cores with two job slots (115 CPU-minutes), under
