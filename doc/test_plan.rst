@@ -803,9 +803,10 @@ Top level
      - ``gate_top: outputs_known_after_reset``, ``gate_top: bell_state``
    * - Active reset with uneven measurement counts on one line
      - ``top: active_reset``
-   * - One XY pulse, one flux pulse and one measurement, with only the words
-       they use loaded, at full size and on the reduced top from unknown
-       values
+   * - One XY pulse, one flux pulse through every tap and section of the
+       channel's predistortion filter, and one measurement, with only the
+       words they use loaded, at full size and on the reduced top from
+       unknown values
      - ``gate_pulses: pulse_flux_window``,
        ``gate_pulses_reduced: pulse_flux_window``
    * - The Bell-state program with only the words it reads loaded, on the
