@@ -168,7 +168,7 @@ Longer runs stay outside CI:
 
 | Target | What it runs | Last run |
 | --- | --- | --- |
-| `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1, a short run of 4 seeds (`SEEDS=4 SHARDS=2`) passed on 5f3c502, and the full run is still to be made |
+| `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1 in 28 minutes on two runs at once beside synthesis and layout (0.84 GB per run) |
 | `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 2 pieces of 10 (`COMMITS_FULL=20 COMMIT_PIECE=10 SHARDS=2`) passed on 5f3c502, 24 copies and 1,368 records, and the full run is still to be made |
 | `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 3.3 minutes on the release 1.1 RTL |
 | `make synth` | full-size synthesis and timing of `rqc_top` | 3,147,830 cells on the release RTL, the layout estimate meets 360 MHz with 7 ps to spare; 27 minutes and 10.9 GB on one thread (see `syn/README.rst`) |
@@ -195,7 +195,7 @@ Longer runs stay outside CI:
 | Conditional pulse, last window sample to first DAC sample | 20 cycles | 20 cycles, both outcomes, both feedlines (19 is unresolved); the same on eight filtered flux channels | `make test-top_latency` |
 | Branch feedback, same measure | at most 48 cycles | on time at 48 for both outcomes; smallest lead on time 35 cycles (branch not taken), 37 (taken); on time at 48 for both outcomes to a flux pulse on a filtered channel | `make test-top_latency` |
 | Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
-| Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run on the release RTL | `make test-top_random`, `make test-random-long SEEDS=200` |
+| Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release RTL and again with filters on 90a8bc1 | `make test-top_random`, `make test-random-long SEEDS=200` |
 | Random commits with no mixed version | none mixed | 8 commits in CI and all 2,000 in the long run on the release RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels | `make test-top_commit`, `make test-commit-full` |
 | Line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% of lines (472 of 472), 99.4% of branches (1,436 of 1,445), 68 of 68 cover points | `make coverage` |
 | Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 32 proof and cover tasks of `formal/` passed, every clock gate among them | `make formal` |
