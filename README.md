@@ -173,7 +173,7 @@ Longer runs stay outside CI:
 | `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 3.3 minutes on the release 1.1 RTL |
 | `make synth` | full-size synthesis and timing of `rqc_top` | 3,147,830 cells on the release RTL, the layout estimate meets 360 MHz with 7 ps to spare; 27 minutes and 10.9 GB on one thread (see `syn/README.rst`) |
 | `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit passes on the release RTL: ten units in one call in 25 minutes and 4.2 GB at the peak, and tone synthesis alone in 7 minutes of layout and 6 minutes of equivalence check (11.9 GB in its largest process); see `syn/README.rst` |
-| `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the release RTL (495,093 cells) in 11.7 minutes, 8.4 GB at the peak |
+| `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the frozen release 1.1 RTL (90a8bc1, 629,474 cells), the flux pulse through every tap and section of channel 0's filter; synthesis in 13.1 minutes and 3.7 GB, then the two simulations in 24.7 minutes and 8.1 GB at the peak, on a shared machine |
 | `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the release RTL (739,792 cells, 212 cycles of converter words compared with the model) in 11.5 minutes, 12.1 GB at the peak |
 | `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | both passed on the release netlist of 3,147,830 cells, in one simulation from unknown values (208 and about 11,800 cycles, every converter word, result and record of the Bell-state test against the model), in 7.3 minutes and 21.3 GB at the peak |
 | `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 and M33 proved on the release RTL in 8 minutes |
