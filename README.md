@@ -176,7 +176,7 @@ Longer runs stay outside CI:
 | `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the frozen release 1.1 RTL (90a8bc1, 629,474 cells), the flux pulse through every tap and section of channel 0's filter; synthesis in 13.1 minutes and 3.7 GB, then the two simulations in 24.7 minutes and 8.1 GB at the peak, on a shared machine |
 | `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the release RTL (739,792 cells, 212 cycles of converter words compared with the model) in 11.5 minutes, 12.1 GB at the peak |
 | `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | both passed on the release netlist of 3,147,830 cells, in one simulation from unknown values (208 and about 11,800 cycles, every converter word, result and record of the Bell-state test against the model), in 7.3 minutes and 21.3 GB at the peak |
-| `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 and M33 proved on the release RTL in 8 minutes |
+| `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 and M33 proved on the release RTL in 8 minutes, and again on the frozen release 1.1 RTL (90a8bc1) in 15 minutes on a shared machine |
 
 ## Measured results
 
@@ -197,9 +197,9 @@ Longer runs stay outside CI:
 | Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
 | Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release RTL and again with filters on 90a8bc1 | `make test-top_random`, `make test-random-long SEEDS=200` |
 | Random commits with no mixed version | none mixed | 8 commits in CI and all 2,000 in the long run on the release RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels | `make test-top_commit`, `make test-commit-full` |
-| Line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% of lines (472 of 472), 99.4% of branches (1,436 of 1,445), 68 of 68 cover points | `make coverage` |
-| Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 32 proof and cover tasks of `formal/` passed, every clock gate among them | `make formal` |
-| Mutants killed | all, at most two waived | 28 of 31 rows killed, each on the one test case its row names; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` | `make mutants`, `make mutants-prove` |
+| Line and branch coverage, and the test plan's cover points | 90%, every cover point | not met on the frozen release 1.1 RTL (90a8bc1): seven runs stop on the flux filter checker under Verilator (see Known issues) and are left out of the merge. The 28 clean runs counted before `top_faults` had finished give 99.6% of lines (513 of 515), 99.7% of branches (1,592 of 1,596) and 68 of 76 cover points, the eight flux filter points not found. Release 1.0: 100.0% of lines, 99.4% of branches, 68 of 68 cover points | `make coverage` |
+| Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 40 proof and cover tasks of `formal/` passed on the frozen release 1.1 RTL (90a8bc1), every clock gate among them, the flux filter's and the bank filter's gates and the commit proof's filter terms included; 26 minutes on one job slot of a shared machine | `make formal` |
+| Mutants killed | all, at most two waived | 39 of 42 rows killed on the frozen release 1.1 RTL (90a8bc1), each on the one test case its row names, which passes unmutated; the 12 rows drawn over the release 1.1 lines (M34 to M45) all killed; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` | `make mutants`, `make mutants-prove` |
 | Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | met with 7 ps to spare, 3,147,830 cells, on the release RTL (27 minutes, 10.9 GB, one thread) | `make synth` |
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all eleven runs pass on the release RTL, the five largest units at reduced size; worst setup slack 66 ps (tone synthesis, slow corner), worst hold slack 13 ps; the event queue alone at its full depth of 32 among them; figures per unit in `syn/README.rst` | `make pnr` |
 | A top-level test on a synthesized netlist | one test passes | the Bell-state test passes on the netlist of the top reduced to qubits 0 and 1 (739,792 cells), and the reset check and a pulse test (one XY pulse, one flux pulse, one readout window with its record) on the one-qubit netlist (495,093 cells), all from unknown values and against the model; the reset check and the Bell-state test also pass on the full-size netlist | `make gate-sim`, `make gate-sim-bell`, `make gate-sim-reduced` |
@@ -287,6 +287,14 @@ reason.
   a COMMIT to a stopped or halted block, so the calibration bank's own
   settle wait is exercised there only at shot boundaries. The directed
   top-level tests cover the wait on a stopped block.
+- `make coverage` fails on the release 1.1 RTL. The flux filter checker's
+  assertion `a_decay_shrinks` (a section state must shrink without new
+  differences) fires under Verilator in `flux_filter`, `top_filter`,
+  `top_random`, `top_random_host`, `top_commit`, `top_latency` and
+  `gate_pulses`, while the same cases pass in the simulator, so those runs
+  are left out of the merge and the eight flux filter cover points are not
+  counted. It is not yet known whether the checker or the filter state is
+  at fault (`make test-verilator-flux_filter` shows it on its own).
 - CI time: `bash .ci/run` on a clean clone with an empty HOME passed in 21
   minutes on eight cores with nothing else running (116 CPU-minutes), and in
   58 minutes pinned to two cores with two job slots (115 CPU-minutes), under
