@@ -197,7 +197,7 @@ Longer runs stay outside CI:
 | Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
 | Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release RTL and again with filters on 90a8bc1 | `make test-top_random`, `make test-random-long SEEDS=200` |
 | Random commits with no mixed version | none mixed | 8 commits in CI and all 2,000 in the long run on the release RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels | `make test-top_commit`, `make test-commit-full` |
-| Line and branch coverage, and the test plan's cover points | 90%, every cover point | not met on the frozen release 1.1 RTL (90a8bc1): seven runs stop on the flux filter checker under Verilator (see Known issues) and are left out of the merge. The 28 clean runs counted before `top_faults` had finished give 99.6% of lines (513 of 515), 99.7% of branches (1,592 of 1,596) and 68 of 76 cover points, the eight flux filter points not found. Release 1.0: 100.0% of lines, 99.4% of branches, 68 of 68 cover points | `make coverage` |
+| Line and branch coverage, and the test plan's cover points | 90%, every cover point | not met on the frozen release 1.1 RTL (90a8bc1): seven runs stop on the flux filter checker under Verilator (see Known issues) and are left out of the merge. The other 29 of the 36 runs give 99.6% of lines (513 of 515), 99.7% of branches (1,592 of 1,596) and 68 of 76 cover points, the eight flux filter points not found. Release 1.0: 100.0% of lines, 99.4% of branches, 68 of 68 cover points | `make coverage` |
 | Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 40 proof and cover tasks of `formal/` passed on the frozen release 1.1 RTL (90a8bc1), every clock gate among them, the flux filter's and the bank filter's gates and the commit proof's filter terms included; 26 minutes on one job slot of a shared machine | `make formal` |
 | Mutants killed | all, at most two waived | 39 of 42 rows killed on the frozen release 1.1 RTL (90a8bc1), each on the one test case its row names, which passes unmutated; the 12 rows drawn over the release 1.1 lines (M34 to M45) all killed; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` | `make mutants`, `make mutants-prove` |
 | Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | met with 7 ps to spare, 3,147,830 cells, on the release RTL (27 minutes, 10.9 GB, one thread) | `make synth` |
