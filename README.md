@@ -229,11 +229,10 @@ reason.
   register to the unit's `SYNC_DONE` error output, which leaves that path
   little of the period inside the unit. Several other unit outputs miss by
   20 to 34 ps in the same estimate. The fix belongs in the RTL and has not
-  been made. The full design is not laid out. The units are laid out alone against port budgets, the five
-  largest at reduced size, so paths between units are timed by the estimate
-  alone. With ideal clocks and wires by fan-out, tone synthesis, the
-  timeline, readout, the classical pipeline and flux miss at full size; the
-  figures per unit are in `syn/README.rst`.
+  been made. The full design is not laid out. The units are laid out alone
+  against port budgets, the largest at reduced size, so paths between units
+  are timed by the estimate alone. The per-unit figures with ideal clocks
+  are in `syn/README.rst`.
 - The unit layouts balance the clock tree to the clock gates' pins, which
   puts every register of a unit a few hundred picoseconds behind its ports,
   and hold repair then pads the paths from the ports (about 16,700 buffers in
