@@ -548,7 +548,7 @@ its register. Measured against the stage budget, the FIR pairs are one
 multiply and one add, the section input stage sums four 32 x 17 products
 into one tree with a 49-bit add, the state loop keeps the ``A_8`` product and
 the 65-bit sum in separate cycles, and the output stage is a six-operand add,
-a clamp and a select. Only the settled-value stage exceeds the budget (last
+a clamp and a select. Only the settled-value stage exceeded the budget (last
 row).
 
 We also worked through these cases and found them correct: a load in
@@ -579,8 +579,8 @@ testbench as one-off cases, which are not in the suite.
        it shortened to four stages (first word read in the event cycle, a
        two-entry fetch queue), so every lead and both latency figures hold.
      - ``flux_filtered``: first_filtered_sample_on_time (the first filtered
-       sample at its own DAC cycle and position). The conditional and branch
-       runs on a filtered channel at the top level are not covered yet
+       sample at its own DAC cycle and position); ``top_latency``:
+       conditional_flux_filtered, branch_feedback_flux_filtered
    * - Idle activity measured only from the cycle every filter has settled
        hides a 2 us tail after a large pulse, which runs for most of the
        20 us stretch on every channel.
@@ -588,8 +588,9 @@ testbench as one-off cases, which are not in the suite.
      - The target is measured with every filter disabled and with every
        filter enabled right after a pulse on every channel. While a filter
        settles only its section states and output stage take edges.
-     - ``top_power``: idle_activity covers the disabled case. The case with
-       every filter settling is not covered yet
+     - ``top_power``: idle_activity (every filter disabled),
+       idle_activity_filters_settling (every filter settling, with the share
+       logged against the target but not asserted)
    * - Rounded to nearest with seven fraction bits, a state at a 20 us time
        constant sticks at about 14 output LSB, so the channel never settles
        and a commit that changes its filter waits for ever.
@@ -599,8 +600,8 @@ testbench as one-off cases, which are not in the suite.
        and the specification bounds the settle at ``2 N + 12`` cycles.
      - ``flux_filter``: longest_time_constant_settles (pole limit after a
        full-scale step), random_coefficients_and_pulses (2 LSB from SciPy);
-       ``flux_filtered``: long_tail_settles_in_bound. A top-level commit
-       after a long tail is not covered yet
+       ``flux_filtered``: long_tail_settles_in_bound; ``top_filter``:
+       commit_waits_for_dirty_tail (new taps in a 1 us tail)
    * - A filter loaded only at reset sees a stale zero history when a later
        commit enables it on a channel whose offset moved, and adds a tail to
        a steady line. The reset rule of release 1.0 no longer holds through
@@ -613,14 +614,15 @@ testbench as one-off cases, which are not in the suite.
        disables every filter.
      - ``flux_filtered``: commits_load_filters, resets_in_mid_tail;
        ``flux_filter``: load_mid_stream_and_at_rest, core_reset_in_tail,
-       block_reset_in_tail. The top-level resets with an access in the
-       first cycles after each are not covered yet
+       block_reset_in_tail; ``top_filter``: enable_and_disable_commits,
+       offset_then_enable, core_reset_mid_tail and block_reset_mid_tail (a
+       register read in the first cycle after each reset)
    * - With the filtered lane run ahead, a first flux event at the rebase
        cursor behind about twenty setup instructions is released too late
        and is muted once a filter is enabled.
      - Medium
      - Removed with the first row, because the filter adds no lead.
-     - Not covered yet at the top level
+     - ``top_filter``: run_setup_then_filtered_pulse
    * - Channel 0 is dirty and its tail ends, so it is settled from DAC cycle
        ``F`` (the bus shows the settled value in ``F``). FILTER_SETTLING read
        in ``F`` still shows the channel and the copy starts in ``F + 1``,
@@ -629,26 +631,33 @@ testbench as one-off cases, which are not in the suite.
        more on ``clk``. The copy only starts later, so no tail runs on two
        coefficient sets.
      - Low
-     - Open. Either the specification states the one-cycle lag or the flag
-       reaches the bank and the power manager without the extra register.
-     - Shown on the flux unit testbench with the check taken in the same
-       cycle. ``flux_filtered``: filtered_random_pulses checks the flag one
-       cycle late, as built
+     - The specification states the lag: FILTER_SETTLING, the commit wait,
+       the lane clock and ACTIVITY see the settled state of the cycle
+       before, so the copy starts in ``F + 1``.
+     - ``flux_filtered``: filtered_random_pulses (the flag one cycle late);
+       ``calib_filter``: settling_holds_only_dirty_commits; ``top_filter``:
+       commit_waits_for_dirty_tail (the copy start against the first cycle
+       the channel is settled)
    * - Taps summing to about two and an offset of 20,000 give a settled
        value of 32,767, a clamp. A load of that value sets SAT, but during a
        core reset and its three hold cycles the same word leaves with SAT
        clear, and SAT returns only when the filter output takes over.
      - Low
-     - Open. Either a core reset sets SAT from the clamp of its settled
-       value as a load does, or the specification says that it does not.
-     - Shown on the filter unit testbench. No test checks SAT in these cycles
+     - A core reset sets SAT from the clamp of its settled value as a load
+       does, and the specification says so.
+     - Not covered by a directed test. The filter unit test does not
+       compare SAT during a core reset or in the hold cycles after a load
    * - The settled-value stage sums the eight active taps, multiplies the sum
        by the loaded word (itself an 18-bit add and clamp of offset and
        ``w``), rounds, clamps and selects into the DAC register in one cycle.
        The taps become active at the end of ``S + 1`` and the load uses them
        at the end of ``S + 2``, so no multicycle exception applies.
      - Timing
-     - Open. Keeping the tap sum with the active copy (summed from the
-       shadow taps during ``S + 1``) and registering ``sat16(O + w)`` leaves
-       one multiply, its rounding and a clamp.
-     - No timing run of the filter yet
+     - The bank sums the shadow taps and copies the sum with them
+       (``filter_tap_sum``), and the load word ``sat16(O + w)`` is a
+       register of the filter's delay group, so the stage holds one
+       multiply, its rounding and a clamp. A core reset takes the live
+       offset instead.
+     - ``make synth-module MODULE=rqc_flux_filter
+       MODULE_LIST=rtl/rqc_flux.f``: no path from the taps runs through the
+       settled value (Synthesis and layout, Modules synthesized alone)

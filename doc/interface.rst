@@ -1123,31 +1123,30 @@ largest over the channel's sections that are on of
 ``ceil(18 ln 2 / ln(2^32 / A_8))``, an enabled filter is settled no later than
 ``2 N + 12`` cycles after the last DAC cycle whose word ``x`` differs from the
 one before. At the pole limit ``N`` is 51,104, so a settle takes at most
-102,220 cycles (284 us); a 2 us tail (2,880 samples) settles within 8,996
+102,220 cycles (284 us). A 2 us tail (2,880 samples) settles within 8,996
 cycles.
+
 FILTER_SETTLING shows the channels that were not settled in the cycle
 before, so a channel settled from cycle ``C`` reads settled from ``C + 1``,
 and the commit wait, the lane clock and ACTIVITY take the same delayed flag.
-A disabled filter
-holds no state and is always settled. A channel whose filter is not settled
-keeps its lane clock enabled, and ACTIVITY counts those cycles. A settling
-filter holds off no DRAINED, SYNC, envelope access or commit that leaves its
-settings alone.
+A disabled filter holds no state and is always settled. A channel whose
+filter is not settled keeps its lane clock enabled, and ACTIVITY counts
+those cycles. A settling filter holds off no DRAINED, SYNC, envelope access
+or commit that leaves its settings alone.
 
-**Loading.** A disabled filter holds no state. At either reset, and at a
-commit that leaves a dirty channel's filter enabled, the filter is loaded:
-its input history takes the channel's word ``x``, its sections clear, and the
-bus shows the settled value ``sat16((D x + 2^13) >>> 14)`` under the new
-taps, so no stale sample or step reaches the DAC. During a core reset ``x``
-is ``O`` (``w`` is zero), so each flux bus shows the settled value of its
-active offset where release 1.0 showed the offset, with the same cycles (see
-Reset domains), and the filter leaves the reset settled. The filter takes
-``x = O`` for every DAC cycle up to ``E + 5``, where ``E`` is the last cycle of
-the core reset, whatever the channel presented in the reset's first cycle, so
-the bus shows that settled value up to ``E + 4``. A clamped settled value
-sets SAT, after a core reset as after a load. A block
-reset clears the calibration, so every filter is disabled and every flux bus
-is zero.
+**Loading.** At either reset, and at a commit that leaves a dirty
+channel's filter enabled, the filter is loaded: its input history takes the
+channel's word ``x``, its sections clear, and the bus shows the settled
+value ``sat16((D x + 2^13) >>> 14)`` under the new taps, so no stale sample
+or step reaches the DAC. During a core reset ``x`` is ``O`` (``w`` is zero),
+so each flux bus shows the settled value of its active offset where release
+1.0 showed the offset, with the same cycles (see Reset domains), and the
+filter leaves the reset settled. The filter takes ``x = O`` for every DAC
+cycle up to ``E + 5``, where ``E`` is the last cycle of the core reset,
+whatever the channel presented in the reset's first cycle, so the bus shows
+that settled value up to ``E + 4``. A clamped settled value sets SAT, after a
+core reset as after a load. A block reset clears the calibration, so every
+filter is disabled and every flux bus is zero.
 
 At a commit the loading cycle is ``S + 2`` (see Shots and commits). The
 history takes the word ``x`` of DAC cycle ``S + 3``, which still carries the

@@ -47,7 +47,9 @@ tables below. Each unit keeps its cover points in a checker of their own,
 ``dv/checkers/rqc_UNIT_cover.sv``, apart from the assertion checkers. It is
 bound to the unit, or to the submodule that shows the case, and every test
 of the unit compiles it in. ``cp_calib_commit_during_copy`` sits with the
-host port, because the COMMIT write is only seen in its registers. The
+host port, because the COMMIT write is only seen in its registers, and the
+flux filter's points sit with its unit test (see Flux predistortion
+filter). The
 report counts each label over the merged runs, and ``make coverage`` fails
 while a cover point of this plan is never hit or not found.
 ``COVERAGE_POINTS=0`` turns that check into a report only, and
@@ -57,7 +59,7 @@ Current figures
 ~~~~~~~~~~~~~~~
 
 These figures come from a full run of ``bash .ci/run`` on a fresh clone of
-the release RTL (commit 1aa75fe), whose ``make coverage`` merged all 31
+the release 1.0 RTL (commit 1aa75fe), whose ``make coverage`` merged all 31
 Verilator runs of the Makefile with every test case passing and the three
 exclusions of the list applied.
 
@@ -84,6 +86,14 @@ and ``make lint`` refuses a binding to a name that the unit does not have.
 The rarest cover points are hit once (``cp_calib_write_held`` and
 ``cp_calib_write_at_copy_start``, each by one directed case), so a change to
 those tests can lose them.
+
+The release 1.1 RTL has no complete coverage run yet. On the frozen release
+1.1 RTL seven Verilator runs stopped on the flux filter checker's decay
+property and were left out of the merge, so the eight flux filter points of
+the plan's 76 were not found. That property is now left out of the
+Verilator builds, and ``make coverage`` has not been run again since. The
+README gives the figures of that run under Measured results and the property
+under Known issues.
 
 Host port
 ---------
@@ -514,9 +524,9 @@ computation, and its output with a double-precision filter (SciPy) with the
 same register values. The unit test drives ``rqc_flux_filter`` as a flux
 channel does, with ``x`` and ``w`` five cycles ahead of the DAC cycle, and
 compares every word, SAT and the settled flag with the model in every cycle,
-and every unsaturated sample with SciPy. SAT is not compared during a reset
-or in the four cycles after a load, where the specification does not give
-it. Random seeds are fixed.
+and every unsaturated sample with SciPy. SAT is not compared during a core
+reset or in the four cycles after a load, although the specification gives
+it there (a clamped settled value sets it). Random seeds are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -586,6 +596,10 @@ it. Random seeds are fixed.
      - A core reset while the filter is not settled
    * - ``cp_filter_test_mode``
      - An unsettled filter with ``test_mode`` high
+
+These points sit in ``dv/tests/flux_filter/rqc_flux_filter_cover.sv``, not
+with the checkers, and only ``flux_filter`` compiles them in, so the flux
+unit and top-level tests do not count toward them.
 
 Readout
 -------
@@ -752,18 +766,20 @@ Power manager
        and part of each settling lane behind a gate that stays shut. The
        shares are logged against the 3% target, which is not asserted here
      - ``top_power: idle_activity_filters_settling``
-   * - Gates of the bank, host port, pipeline, lane counters, merge stages,
-       window stages, issue, flux read word, results and the readout's muted
-       slots open for every write, select, push, load and reset, and nothing
+   * - Gates of the bank and its filter registers, host port, pipeline,
+       lane counters, merge stages, window stages, issue, flux read word and
+       envelope path, flux filter, results and the readout's muted slots
+       open for every write, select, push, load and reset, and nothing
        behind a shut gate changes
-     - ``make formal`` (``rqc_gate_calib``, ``rqc_gate_host``,
-       ``rqc_gate_classical``, ``rqc_gate_timeline``, ``rqc_gate_merge``,
-       ``rqc_gate_window``, ``rqc_gate_results``, ``rqc_gate_flux``,
-       ``rqc_gate_readout``, ``rqc_commit_issue``), and their bound checkers
-       in ``calib_bank``, ``host_port``, ``classical``, ``power``,
-       ``timeline``, ``flux``, ``results``, ``readout``, ``quantum_issue``,
-       the pipeline and issue pair (``make test-cp_issue``) and every
-       top-level test
+     - ``make formal`` (``rqc_gate_calib``, ``rqc_gate_calib_filter``,
+       ``rqc_gate_host``, ``rqc_gate_classical``, ``rqc_gate_timeline``,
+       ``rqc_gate_merge``, ``rqc_gate_window``, ``rqc_gate_results``,
+       ``rqc_gate_flux``, ``rqc_gate_filter``, ``rqc_gate_readout``,
+       ``rqc_commit_issue``), and their bound checkers in ``calib_bank``,
+       ``calib_filter``, ``host_port``, ``classical``, ``power``,
+       ``timeline``, ``flux``, ``flux_filtered``, ``flux_filter``,
+       ``results``, ``readout``, ``quantum_issue``, the pipeline and issue
+       pair (``make test-cp_issue``) and every top-level test
    * - Where the idle clock edges go, by unit and register group, and the
        share of all flops clocked over the idle stretch
      - ``top_power: idle_activity`` (logged, no target)
