@@ -49,9 +49,8 @@ bound to the unit, or to the submodule that shows the case, and every test
 of the unit compiles it in. ``cp_calib_commit_during_copy`` sits with the
 host port, because the COMMIT write is only seen in its registers, and the
 flux filter's points sit with its unit test (see Flux predistortion
-filter). The
-report counts each label over the merged runs, and ``make coverage`` fails
-while a cover point of this plan is never hit or not found.
+filter). The report counts each label over the merged runs, and ``make
+coverage`` fails while a cover point of this plan is never hit or not found.
 ``COVERAGE_POINTS=0`` turns that check into a report only, and
 ``COVERAGE_MIN=0`` does the same for the line and branch figure.
 
