@@ -55,7 +55,9 @@ one register bus with a request line and an acknowledge per target.
 
 A write is acknowledged with zero read data. One access is outstanding at a time. ``rb_addr`` is the full byte address of
 the 64-bit word. A target may hold its acknowledge back (the calibration bank
-does so for shadow writes during a commit copy).
+does so for shadow writes during a commit copy). The port keeps the engine and
+target of the outstanding access as one-hot selects that are empty while the
+bus is free, so an acknowledge reaches the engines through a single AND-OR.
 
 Lane memory bus
 ---------------
@@ -120,8 +122,10 @@ the master of the register bus and the lane memory bus.
        ``sync_done_pulse``, ``timebase[47:0]``, ``cursor_start[47:0]``,
        ``rebase[63:0]``, ``version[15:0]``, ``late_info[52:0]``
    * - Events in
-     - ``err_set[15:0]`` (OR of the units' event pulses, one bit per ERR
-       bit), ``err_info_pulse`` with ``err_info[12:0]`` (``[3:0]`` qubit,
+     - ``err_set_classical[15:0]``, ``err_set_issue[15:0]`` and
+       ``err_set_timeline[15:0]`` (each unit's event pulses, one bit per ERR
+       bit), ``cut_set[6:0]`` (tone-synthesis lines 0 to 5, then flux),
+       ``err_info_pulse`` with ``err_info[12:0]`` (``[3:0]`` qubit,
        ``[12:8]`` lane), ``sat_set[21:0]``
    * - Register bus
      - out ``rb_cal_req``, ``rb_res_req``, ``rb_tl_req``, ``rb_pwr_req``,
@@ -146,8 +150,19 @@ RUN without STOP or CORE_RESET while the core is not RUNNING, and
 ``commit_pending`` falls in the cycle after ``commit_done_pulse`` unless
 COMMIT was written during the copy, and ``sync_arm`` falls in the cycle after
 ``sync_done_pulse``. ``late_clear`` is high in the cycle of a write of one to
-ERR.LATE, not registered, so it meets the ERR.LATE pulse of the same cycle. ``commit_done_pulse`` and ``sync_done_pulse`` also set
-ERR.COMMIT_DONE and ERR.SYNC_DONE, and any ``sat_set`` bit sets ERR.SAT.
+ERR.LATE, not registered, so it meets the ERR.LATE pulse of the same cycle.
+``commit_done_pulse`` and ``sync_done_pulse`` set ERR.COMMIT_DONE and
+ERR.SYNC_DONE, any ``cut_set`` bit sets ERR.CUT, and any ``sat_set`` bit sets
+ERR.SAT.
+
+The event vectors come straight from the units, and the top level puts no
+gate between them and the port. The port takes from each vector only the bits
+that unit reports (HALT, ILLEGAL and SPAD from the classical pipeline,
+DUP_QUBIT and RECORD_DROP from quantum issue, LATE, UNRESOLVED, REPLACED,
+WINDOW_GAP and SYNC_IGNORED from the timeline) and merges them next to the
+sticky register, so every other bit is a constant there. The timeline's
+SYNC_DONE bit is left out because it is the same register as
+``sync_done_pulse``.
 
 The AXI engines check program accesses against a registered running flag,
 which is set in the cycle ``run_pulse`` reaches the core and drops with a

@@ -250,7 +250,10 @@ module rqc_gate_host_formal (
       .rebase           (csr_status[210:147]),
       .version          (csr_status[226:211]),
       .late_info        (csr_status[279:227]),
-      .err_set          (csr_status[279+`RQC_ERR_W:280]),
+      .err_set_classical(csr_status[279+`RQC_ERR_W:280]),
+      .err_set_issue    (csr_status[335+`RQC_ERR_W:336]),
+      .err_set_timeline (csr_status[351+`RQC_ERR_W:352]),
+      .cut_set          (csr_status[374:368]),
       .err_info_pulse   (csr_status[300]),
       .err_info         (csr_status[313:301]),
       .sat_set          (csr_status[335:314])

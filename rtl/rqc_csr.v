@@ -50,13 +50,28 @@ module rqc_csr (
     input  wire [  `RQC_VERSION_W-1:0] version,
     input  wire [                52:0] late_info,
     // Events in
-    input  wire [      `RQC_ERR_W-1:0] err_set,
+    input  wire [      `RQC_ERR_W-1:0] err_set_classical,
+    input  wire [      `RQC_ERR_W-1:0] err_set_issue,
+    input  wire [      `RQC_ERR_W-1:0] err_set_timeline,
+    input  wire [                 6:0] cut_set,
     input  wire                        err_info_pulse,
     input  wire [                12:0] err_info,
     input  wire [                21:0] sat_set
 );
 
   localparam SAT_W = 22;
+
+  // Bits each unit can set
+  localparam [`RQC_ERR_W-1:0] CLASSICAL_ERR_BITS = (1 << `RQC_ERR_HALT)
+      | (1 << `RQC_ERR_ILLEGAL)
+      | (1 << `RQC_ERR_SPAD);
+  localparam [`RQC_ERR_W-1:0] ISSUE_ERR_BITS = (1 << `RQC_ERR_DUP_QUBIT)
+      | (1 << `RQC_ERR_RECORD_DROP);
+  localparam [`RQC_ERR_W-1:0] TIMELINE_ERR_BITS = (1 << `RQC_ERR_LATE)
+      | (1 << `RQC_ERR_UNRESOLVED)
+      | (1 << `RQC_ERR_REPLACED)
+      | (1 << `RQC_ERR_WINDOW_GAP)
+      | (1 << `RQC_ERR_SYNC_IGNORED);
 
   // Registers
   reg                         run_pulse_reg;
@@ -205,15 +220,26 @@ module rqc_csr (
   // the write's cycle, so LATE_INFO takes an event that keeps ERR.LATE set.
   reg  [`RQC_ERR_W-1:0] err_events;
   wire [`RQC_ERR_W-1:0] err_clear = wr_err ? wr_bits[`RQC_ERR_W-1:0] : {`RQC_ERR_W{1'b0}};
-  wire [`RQC_ERR_W-1:0] err_next = (err_reg & ~err_clear) | err_events;
+  wire [`RQC_ERR_W-1:0] err_held = err_reg & ~err_clear;
+  wire [`RQC_ERR_W-1:0] err_next = err_held | err_events;
   wire [     SAT_W-1:0] sat_clear = wr_sat ? wr_bits[SAT_W-1:0] : {SAT_W{1'b0}};
+  wire [`RQC_ERR_W-1:0] irq_en_next = wr_irq_en
+      ? ((irq_en_reg & ~byte_mask[`RQC_ERR_W-1:0]) | wr_bits[`RQC_ERR_W-1:0]) : irq_en_reg;
 
+  // The units' event bits arrive late from other blocks, so we mask each
+  // source down to the bits it can set and merge them here, next to the
+  // sticky register, rather than in the top level between the blocks. The
+  // timeline's SYNC_DONE bit is the register behind sync_done_pulse, so only
+  // the pulse is taken.
   always @(*) begin
-    err_events                       = err_set;
-    err_events[`RQC_ERR_BUSY_WRITE]  = err_set[`RQC_ERR_BUSY_WRITE] || busy_write_pulse;
-    err_events[`RQC_ERR_COMMIT_DONE] = err_set[`RQC_ERR_COMMIT_DONE] || commit_done_pulse;
-    err_events[`RQC_ERR_SYNC_DONE]   = err_set[`RQC_ERR_SYNC_DONE] || sync_done_pulse;
-    err_events[`RQC_ERR_SAT]         = err_set[`RQC_ERR_SAT] || (|sat_set);
+    err_events = (err_set_classical & CLASSICAL_ERR_BITS)
+        | (err_set_issue & ISSUE_ERR_BITS)
+        | (err_set_timeline & TIMELINE_ERR_BITS);
+    err_events[`RQC_ERR_CUT]         = |cut_set;
+    err_events[`RQC_ERR_SAT]         = |sat_set;
+    err_events[`RQC_ERR_BUSY_WRITE]  = busy_write_pulse;
+    err_events[`RQC_ERR_COMMIT_DONE] = commit_done_pulse;
+    err_events[`RQC_ERR_SYNC_DONE]   = sync_done_pulse;
   end
 
   always @(posedge clk) begin
@@ -231,8 +257,8 @@ module rqc_csr (
         err_qubit_reg <= err_info[`RQC_ERR_INFO_QUBIT];
         err_lane_reg  <= err_info[`RQC_ERR_INFO_LANE];
       end
-      irq_reg     <= |(err_next & (wr_irq_en
-          ? ((irq_en_reg & ~byte_mask[`RQC_ERR_W-1:0]) | wr_bits[`RQC_ERR_W-1:0]) : irq_en_reg));
+      // Late events join the interrupt OR last
+      irq_reg     <= |(err_held & irq_en_next) || |(err_events & irq_en_next);
       drained_reg <= !running && issue_idle && timeline_empty && !(|lane_busy) && !results_busy;
     end
   end

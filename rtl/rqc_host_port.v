@@ -107,7 +107,10 @@ module rqc_host_port #(
     input  wire [             `RQC_VERSION_W-1:0] version,
     input  wire [                           52:0] late_info,
     // Events in
-    input  wire [                 `RQC_ERR_W-1:0] err_set,
+    input  wire [                 `RQC_ERR_W-1:0] err_set_classical,
+    input  wire [                 `RQC_ERR_W-1:0] err_set_issue,
+    input  wire [                 `RQC_ERR_W-1:0] err_set_timeline,
+    input  wire [                            6:0] cut_set,
     input  wire                                   err_info_pulse,
     input  wire [                           12:0] err_info,
     input  wire [                           21:0] sat_set,
@@ -328,7 +331,10 @@ module rqc_host_port #(
       .rebase           (rebase),
       .version          (version),
       .late_info        (late_info),
-      .err_set          (err_set),
+      .err_set_classical(err_set_classical),
+      .err_set_issue    (err_set_issue),
+      .err_set_timeline (err_set_timeline),
+      .cut_set          (cut_set),
       .err_info_pulse   (err_info_pulse),
       .err_info         (err_info),
       .sat_set          (sat_set)

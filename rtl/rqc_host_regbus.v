@@ -44,7 +44,8 @@ module rqc_host_regbus (
 );
 
   reg                        busy_reg;
-  reg                        owner_wr_reg;
+  reg  [                3:0] wr_select_reg;
+  reg  [                3:0] rd_select_reg;
   reg  [                1:0] target_reg;
   reg  [                3:0] req_reg;
   reg                        we_reg;
@@ -57,6 +58,7 @@ module rqc_host_regbus (
   wire                       launch_wr = !busy_reg && wr_req;
   wire                       launch_rd = !busy_reg && !wr_req && rd_req;
   wire [                1:0] launch_target = launch_wr ? wr_target : rd_target;
+  wire [                3:0] target_acks = {rb_pwr_ack, rb_tl_ack, rb_res_ack, rb_cal_ack};
 
   // Acknowledge of the addressed target
   always @(*) begin
@@ -81,21 +83,28 @@ module rqc_host_regbus (
   end
 
   // Outstanding access
+  // The owner and target are also kept as one-hot selects, empty while the
+  // bus is free, so a target's acknowledge reaches the engines through one
+  // AND-OR instead of the target mux.
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg     <= 1'b0;
-      owner_wr_reg <= 1'b0;
-      target_reg   <= `RQC_HP_RB_CAL;
-      req_reg      <= 4'd0;
+      busy_reg      <= 1'b0;
+      wr_select_reg <= 4'd0;
+      rd_select_reg <= 4'd0;
+      target_reg    <= `RQC_HP_RB_CAL;
+      req_reg       <= 4'd0;
     end else begin
       req_reg <= 4'd0;
       if (launch_wr || launch_rd) begin
-        busy_reg               <= 1'b1;
-        owner_wr_reg           <= launch_wr;
-        target_reg             <= launch_target;
-        req_reg[launch_target] <= 1'b1;
+        busy_reg                     <= 1'b1;
+        wr_select_reg[launch_target] <= launch_wr;
+        rd_select_reg[launch_target] <= launch_rd;
+        target_reg                   <= launch_target;
+        req_reg[launch_target]       <= 1'b1;
       end else if (busy_reg && ack) begin
-        busy_reg <= 1'b0;
+        busy_reg      <= 1'b0;
+        wr_select_reg <= 4'd0;
+        rd_select_reg <= 4'd0;
       end
     end
   end
@@ -129,8 +138,8 @@ module rqc_host_regbus (
     end
   end
 
-  assign wr_done    = busy_reg && ack && owner_wr_reg;
-  assign rd_done    = busy_reg && ack && !owner_wr_reg;
+  assign wr_done    = |(wr_select_reg & target_acks);
+  assign rd_done    = |(rd_select_reg & target_acks);
 
   assign rb_cal_req = req_reg[`RQC_HP_RB_CAL];
   assign rb_res_req = req_reg[`RQC_HP_RB_RES];

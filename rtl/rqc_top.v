@@ -255,8 +255,7 @@ module rqc_top #(
   wire [                                          `RQC_ERR_W-1:0] err_set_classical;
   wire [                                          `RQC_ERR_W-1:0] err_set_issue;
   wire [                                          `RQC_ERR_W-1:0] err_set_timeline;
-  wire [                                          `RQC_ERR_W-1:0] err_set_lanes;
-  wire [                                          `RQC_ERR_W-1:0] err_set;
+  wire [                                                     6:0] cut_set;
   wire                                                            err_info_issue_pulse;
   wire [                                                    12:0] err_info_issue;
   wire                                                            err_info_timeline_pulse;
@@ -277,12 +276,8 @@ module rqc_top #(
     {(`RQC_NUM_LANES - LANE_FLUX0 - `RQC_NUM_FLUX) {1'b0}}, filter_settling, {LANE_FLUX0{1'b0}}
   };
 
-  assign err_set_lanes[`RQC_ERR_CUT] = |tone_cut_pulse | flux_cut_pulse;
-  assign err_set_lanes[`RQC_ERR_SAT] = |sat_set;
-  assign err_set_lanes[`RQC_ERR_CUT-1:0] = {`RQC_ERR_CUT{1'b0}};
-  assign err_set_lanes[`RQC_ERR_SAT-1:`RQC_ERR_CUT+1] = {(`RQC_ERR_SAT - `RQC_ERR_CUT - 1) {1'b0}};
-  assign err_set_lanes[`RQC_ERR_W-1:`RQC_ERR_SAT+1] = {(`RQC_ERR_W - `RQC_ERR_SAT - 1) {1'b0}};
-  assign err_set = err_set_classical | err_set_issue | err_set_timeline | err_set_lanes;
+  // Event vectors go to the host port unmerged
+  assign cut_set = {flux_cut_pulse, tone_cut_pulse};
   assign sat_set = {flux_sat_pulse, tone_sat_pulse};
 
   // Error info, one source a cycle by priority
@@ -379,7 +374,10 @@ module rqc_top #(
       .rebase            (rebase),
       .version           (version),
       .late_info         (late_info),
-      .err_set           (err_set),
+      .err_set_classical (err_set_classical),
+      .err_set_issue     (err_set_issue),
+      .err_set_timeline  (err_set_timeline),
+      .cut_set           (cut_set),
       .err_info_pulse    (err_info_pulse),
       .err_info          (err_info),
       .sat_set           (sat_set),

@@ -40,12 +40,27 @@ SAT, RECORD_CFG, VERSION, ERR_INFO = 0x058, 0x060, 0x068, 0x070
 LANE_CNT, ACTIVITY = 0x100, 0x200
 ID_VALUE = 0x52514350
 RUN, STOP, CORE_RESET, COMMIT, SYNC_ARM, GATE_FORCE = 1, 2, 4, 8, 16, 256
+ERR_HALT, ERR_ILLEGAL, ERR_SPAD, ERR_UNRESOLVED, ERR_DUP_QUBIT = 0, 1, 2, 4, 5
+ERR_CUT, ERR_REPLACED, ERR_RECORD_DROP, ERR_SYNC_IGNORED, ERR_WINDOW_GAP = 6, 7, 8, 10, 12
 ERR_LATE, ERR_SAT, ERR_BUSY_WRITE, ERR_SYNC_DONE, ERR_COMMIT_DONE = 3, 9, 11, 13, 14
 STATUS_DRAINED, STATUS_COMMIT_PENDING, STATUS_SYNC_ARMED = 4, 8, 16
 STATUS_COPY_BUSY, STATUS_CORE_RESET = 32, 64
 STOPPED, RUNNING, HALTED = 0, 1, 2
 
 MASK64 = (1 << 64) - 1
+
+# ERR bits each unit reports on its own event input
+ERR_SOURCES = (
+    ("err_set_classical", (ERR_HALT, ERR_ILLEGAL, ERR_SPAD)),
+    ("err_set_issue", (ERR_DUP_QUBIT, ERR_RECORD_DROP)),
+    ("err_set_timeline", (ERR_LATE, ERR_UNRESOLVED, ERR_REPLACED, ERR_WINDOW_GAP, ERR_SYNC_IGNORED)),
+)
+
+
+def drive_events(dut, bits):
+    """Drive the ERR bits in ``bits`` on the event inputs of the units that report them."""
+    for name, source_bits in ERR_SOURCES:
+        getattr(dut, name).value = bits & sum(1 << bit for bit in source_bits)
 
 
 async def write64(env, address, value, strb=0xFF, expect=OKAY):
@@ -372,7 +387,9 @@ async def control_and_status_registers(dut):
         await env.cycles(cycles)
         getattr(dut, name).value = 0
 
-    await pulse("err_set", 0x0123)
+    drive_events(dut, 0x0123)
+    await env.cycles(1)
+    drive_events(dut, 0)
     assert await read64(env, CSR + ERR) == 0x0123
     assert int(dut.irq.value) == 0
     await write64(env, CSR + IRQ_EN, 0x0100)
@@ -385,9 +402,9 @@ async def control_and_status_registers(dut):
     await write64(env, CSR + ERR, 0x0023, strb=0x02)
     assert await read64(env, CSR + ERR) == 0x0023
     # An event held through the clear keeps its bit
-    dut.err_set.value = 0x0002
+    drive_events(dut, 0x0002)
     await write64(env, CSR + ERR, 0xFFFF)
-    dut.err_set.value = 0
+    drive_events(dut, 0)
     assert await read64(env, CSR + ERR) == 0x0002
     await write64(env, CSR + ERR, 0xFFFF)
     assert await read64(env, CSR + ERR) == 0
@@ -409,7 +426,7 @@ async def control_and_status_registers(dut):
     dut.late_info.value = (1 << 53) - 1
     await env.cycles(1)
     assert await read64(env, CSR + LATE_INFO) == (1 << 53) - 1
-    await pulse("err_set", 1 << ERR_LATE)
+    await pulse("err_set_timeline", 1 << ERR_LATE)
     clears = len(pulses["late_clear"])
     await write64(env, CSR + ERR, 1 << ERR_SAT)
     await write64(env, CSR + ERR, 1 << ERR_LATE, strb=0x02)
@@ -544,7 +561,8 @@ async def events_meet_a_clear(dut):
     await env.reset()
     cocotb.start_soon(watch_irq())
     await write64(env, CSR + IRQ_EN, 0x7FFF)
-    sources = [("err_set", 1 << bit, bit) for bit in range(15)]
+    sources = [(name, 1 << bit, bit) for name, source_bits in ERR_SOURCES for bit in source_bits]
+    sources += [("cut_set", 1 << line, ERR_CUT) for line in (0, 5, 6)]
     sources += [("commit_done_pulse", 1, ERR_COMMIT_DONE), ("sync_done_pulse", 1, ERR_SYNC_DONE)]
     sources += [("sat_set", 1 << line, ERR_SAT) for line in (0, 5, 6, 21)]
     faults = []
