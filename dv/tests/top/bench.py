@@ -5,6 +5,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from host import Host
+from signals import known_int
 
 CLOCK_PS = 2780
 XY_LINES = 4
@@ -95,11 +96,12 @@ class TopBench:
         values = []
         for name in ("dac_xy_data", "dac_ro_data", "dac_flux_data"):
             value = getattr(self.dut, name).value
-            if not value.is_resolvable:
+            known = known_int(value)
+            if known is None:
                 self.faults.append(f"cycle {cycle}: {name} is not resolvable ({value})")
                 values.append(0)
             else:
-                values.append(int(value))
+                values.append(known)
         self.capture[cycle] = tuple(values)
         if self.bridge is not None and self.sync_cycle is not None and cycle >= self.sync_cycle:
             time = 4 * self.timebase_cycle(cycle)

@@ -5,6 +5,8 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from signals import known_int
+
 CHANNELS = {
     "aw": ("s_axi_awvalid", "s_axi_awready"),
     "w": ("s_axi_wvalid", "s_axi_wready"),
@@ -17,8 +19,7 @@ DAC_BUSES = ("dac_xy_data", "dac_ro_data", "dac_flux_data")
 
 
 def _bit(handle):
-    value = handle.value
-    return int(value) if value.is_resolvable else None
+    return known_int(handle.value)
 
 
 @dataclass
@@ -71,8 +72,7 @@ class PortMonitor:
             outputs = {name: _bit(getattr(dut, name)) for name in SLAVE_OUTPUTS}
             dac = []
             for name in DAC_BUSES:
-                value = getattr(dut, name).value
-                dac.append(int(value) if value.is_resolvable else None)
+                dac.append(known_int(getattr(dut, name).value))
             self.samples.append(
                 EdgeSample(
                     index=len(self.samples),
