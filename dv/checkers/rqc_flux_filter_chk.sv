@@ -75,24 +75,23 @@ module rqc_flux_filter_chk #(
     ) |-> state == '0 && !nonzero[k])
     else $error("flux filter section %0d is off but holds a state", k);
 
-    // Without new differences a state only shrinks, two cycles a step
-    // Under Verilator this property fires in the first filtered cycles of
-    // every test, where the other simulator and the bit-exact comparison with
-    // the model pass, so it runs in the other simulator alone until the cause
-    // is found.
-`ifndef VERILATOR
+    // Without new differences a state decays toward zero, two cycles a step
+    // The history is taken from the bus slice, not from the local net,
+    // because in Verilator the $past of a net declared in a generate loop
+    // returns the history of the loop's first copy.
     a_decay_shrinks :
     assert property (@(posedge lane_clk) disable iff (!checking) $past(
         live && active[k] && (&steady), 1
     ) && $past(
         live && active[k], 2
-    ) |-> state == '0 || magnitude(
+    ) |-> state == '0 || (state[STATE_W-1] == $past(
+        states[k*STATE_W+STATE_W-1], 2
+    ) && magnitude(
         state
     ) < magnitude(
-        $past(state, 2)
-    ))
+        $past(states[k*STATE_W+:STATE_W], 2)
+    )))
     else $error("flux filter section %0d state did not decay", k);
-`endif
   end
 
 endmodule

@@ -299,12 +299,6 @@ reason.
   a COMMIT to a stopped or halted block, so the calibration bank's own
   settle wait is exercised there only at shot boundaries. The directed
   top-level tests cover the wait on a stopped block.
-- The flux filter checker's decay property (`a_decay_shrinks`, a section
-  state only shrinks while no new differences arrive) fires under Verilator
-  in the first filtered cycles of every test, while the same tests pass with
-  it in the other simulator and every word is bit-exact to the model under
-  both. It is left out of the Verilator builds, so the coverage runs check
-  it nowhere; the cause is not found.
 - CI time: `bash .ci/run` on a clean clone with an empty HOME passed in 21
   minutes on eight cores with nothing else running (116 CPU-minutes), and in
   58 minutes pinned to two cores with two job slots (115 CPU-minutes), under
