@@ -95,13 +95,20 @@ class Bench:
     async def step(self, pulses=None, host=None, gate=0, offset=None, core_reset=False,
                    block_reset=False, model_pulses=None):
         """One cycle: present inputs, advance the models, compare the outputs."""
-        dut = self.dut
         pulses = pulses or {}
         if model_pulses is None:
             model_pulses = pulses
-        await RisingEdge(dut.clk)
+        await RisingEdge(self.dut.clk)
+        self.present(pulses, host, gate, offset, core_reset, block_reset)
+        expected, model_cuts = self.model_cycle(model_pulses, core_reset, block_reset)
+        await ReadOnly()
+        self.check(expected, model_cuts)
+        self.cycle += 1
+
+    def present(self, pulses, host, gate, offset, core_reset, block_reset):
+        dut = self.dut
         valid = 0
-        for channel, event in pulses.items():
+        for channel in pulses:
             valid |= 1 << channel
         values = [pulses.get(c) for c in range(CHANNELS)]
         dut.flux_pulse_valid.value = valid
@@ -131,10 +138,13 @@ class Bench:
             dut.lmem_req.value = 0
             dut.lmem_we.value = 0
         self.presented[self.cycle] = dict(pulses)
-        previous_offset = list(self.model_offset)
         if offset is not None:
             self.offset = list(offset)
             dut.flux_offset.value = pack(self.offset, 16)
+
+    def model_cycle(self, model_pulses, core_reset, block_reset):
+        """Expected words and cuts of this cycle, one model step per channel."""
+        previous_offset = self.model_offset
         self.model_offset = list(self.offset)
 
         # Models see the offset one cycle late, because the DAC register takes
@@ -153,19 +163,17 @@ class Bench:
                 model_cuts.append(channel)
         self.in_reset = core_reset or block_reset
         self.in_block_reset = block_reset
-
-        await ReadOnly()
-        self.check(expected, model_cuts)
-        self.cycle += 1
+        return expected, model_cuts
 
     in_reset = False
     in_block_reset = False
+    sat_ports = ("free_sat_pulse",)
 
     def check(self, expected, model_cuts):
         dut = self.dut
         gated = int(dut.dac_flux_data.value)
         free = int(dut.free_dac_flux_data.value)
-        free_sat = int(dut.free_sat_pulse.value)
+        sats = [int(getattr(dut, name).value) for name in self.sat_ports]
         for channel in range(CHANNELS):
             word = expected[channel][1]
             if field(free, channel, 64) != word:
@@ -173,9 +181,10 @@ class Bench:
                 self.explain(channel)
             if self.compare_gated and field(gated, channel, 64) != word:
                 self.error("channel %d gated %016x model %016x", channel, field(gated, channel, 64), word)
-            if ((free_sat >> channel) & 1) != int(expected[channel][2]):
-                self.error("channel %d sat %d model %d", channel, (free_sat >> channel) & 1,
-                           int(expected[channel][2]))
+            want = int(expected[channel][2])
+            for got in sats:
+                if (got >> channel & 1) != want:
+                    self.error("channel %d sat %d model %d", channel, got >> channel & 1, want)
         self.checked += 1
         # The unit reports a cut in the cycle after the event; the model knows
         # of it when the new pulse plays, seven cycles later.

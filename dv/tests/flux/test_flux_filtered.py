@@ -4,7 +4,6 @@ import math
 from collections import deque
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
 
 from rqc_model import dsp
 from rqc_model import filter as flux_filter
@@ -31,6 +30,8 @@ def pole_for(tau_samples):
 class FilteredBench(Bench):
     """The release 1.0 flux bench with the filter settings, the filter model and the settling checks."""
 
+    sat_ports = ("free_sat_pulse", "sat_pulse")
+
     def __init__(self, dut, seed, scale=None):
         super().__init__(dut, seed)
         if scale is not None:
@@ -42,6 +43,9 @@ class FilteredBench(Bench):
         self.bus_enabled = [False] * CHANNELS
         self.load_now = 0
         self.load_next = 0
+        self.cycle_load = 0
+        self.cycle_drive = False
+        self.settled_now = [True] * CHANNELS
         self.offset_log = deque([[0] * CHANNELS] * (ENABLED_OFFSET_AGE + 1), maxlen=ENABLED_OFFSET_AGE + 1)
         self.last_x = [None] * CHANNELS
         self.last_change = [0] * CHANNELS
@@ -117,52 +121,20 @@ class FilteredBench(Bench):
         for _ in range(gate_cycles):
             await self.step(gate=ALL_CHANNELS)
 
-    async def step(self, pulses=None, host=None, gate=0, offset=None, core_reset=False,
-                   block_reset=False, model_pulses=None, load=0, drive=False):
-        """One cycle: present inputs, advance the models, compare the outputs."""
-        dut = self.dut
-        pulses = pulses or {}
-        if model_pulses is None:
-            model_pulses = pulses
-        await RisingEdge(dut.clk)
-        valid = 0
-        for channel in pulses:
-            valid |= 1 << channel
-        values = [pulses.get(c) for c in range(CHANNELS)]
-        dut.flux_pulse_valid.value = valid
-        dut.flux_pulse_pos.value = pack([e.pos if e else 0 for e in values], 2)
-        dut.flux_pulse_start.value = pack([e.start if e else 0 for e in values], 11)
-        dut.flux_pulse_len.value = pack([e.length if e else 0 for e in values], 12)
-        dut.flux_pulse_amp.value = pack([e.amp if e else 0 for e in values], 16)
-        dut.flux_pulse_flat.value = pack([e.flat if e else 0 for e in values], 12)
-        if host:
-            for ahead in range(3):
-                self.host_gate[self.cycle + ahead] = (self.host_gate.get(self.cycle + ahead, 0)
-                                                      | (1 << (host[1] - SEL_BASE)))
-        dut.gate_en.value = gate | self.host_gate.pop(self.cycle, 0)
-        dut.core_rst_n.value = 0 if (core_reset or block_reset) else 1
-        dut.rst_n.value = 0 if block_reset else 1
-        dut.filter_load.value = load
-        if drive:
-            self.drive_settings()
-        if host:
-            kind, sel, address, word = host
-            dut.lmem_req.value = 1
-            dut.lmem_we.value = 1 if kind == "w" else 0
-            dut.lmem_sel.value = sel
-            dut.lmem_addr.value = address
-            dut.lmem_wdata.value = word if kind == "w" else self.rng.getrandbits(128)
-            if kind == "r":
-                self.rdata_expect[self.cycle + 2] = word
-        else:
-            dut.lmem_req.value = 0
-            dut.lmem_we.value = 0
-        self.presented[self.cycle] = dict(pulses)
-        if offset is not None:
-            self.offset = list(offset)
-            dut.flux_offset.value = pack(self.offset, 16)
+    async def step(self, *args, load=0, drive=False, **kwargs):
+        """One cycle, with filter_load for the channels in load and new settings on the bus with drive."""
+        self.cycle_load = load
+        self.cycle_drive = drive
+        await super().step(*args, **kwargs)
 
-        # Bus of this cycle from the inputs of the cycles before
+    def present(self, *args):
+        super().present(*args)
+        self.dut.filter_load.value = self.cycle_load
+        if self.cycle_drive:
+            self.drive_settings()
+
+    def model_cycle(self, model_pulses, core_reset, block_reset):
+        """Bus of this cycle from the inputs of the cycles before."""
         expected = []
         model_cuts = []
         for channel, model in enumerate(self.models):
@@ -199,7 +171,7 @@ class FilteredBench(Bench):
             expected.append((samples, word, sat, cut))
             if cut:
                 model_cuts.append(channel)
-        settled = [flux is None or flux.settled for flux in self.filters]
+        self.settled_now = [flux is None or flux.settled for flux in self.filters]
         if self.in_reset:
             self.settling_free_from = self.cycle + SETTLING_LAG + 1
 
@@ -208,12 +180,12 @@ class FilteredBench(Bench):
         self.in_block_reset = block_reset
         self.offset_log.append(list(self.offset))
         self.bus_enabled = [bool(setting[0]) for setting in self.settings]
-        self.load_now = load
+        self.load_now = self.cycle_load
+        return expected, model_cuts
 
-        await ReadOnly()
-        self.check(expected, model_cuts)
-        self.check_settling(settled)
-        self.cycle += 1
+    def check(self, expected, model_cuts):
+        super().check(expected, model_cuts)
+        self.check_settling(self.settled_now)
 
     async def write_sample(self, channel, index, value):
         """Change one envelope sample and write its RAM word."""
@@ -229,39 +201,6 @@ class FilteredBench(Bench):
         flux.load(x)
         self.filters[channel] = flux
         return flux
-
-    def check(self, expected, model_cuts):
-        dut = self.dut
-        gated = int(dut.dac_flux_data.value)
-        free = int(dut.free_dac_flux_data.value)
-        sats = (int(dut.free_sat_pulse.value), int(dut.sat_pulse.value))
-        for channel in range(CHANNELS):
-            word = expected[channel][1]
-            if field(free, channel, 64) != word:
-                self.error("channel %d free %016x model %016x", channel, field(free, channel, 64), word)
-                self.explain(channel)
-            if self.compare_gated and field(gated, channel, 64) != word:
-                self.error("channel %d gated %016x model %016x", channel, field(gated, channel, 64), word)
-            want = int(expected[channel][2])
-            for got in sats:
-                if (got >> channel & 1) != want:
-                    self.error("channel %d sat %d model %d", channel, got >> channel & 1, want)
-        self.checked += 1
-        self.cut_history[self.cycle] = [(int(dut.cut_pulse.value), int(dut.cut_channel.value)),
-                                        (int(dut.free_cut_pulse.value), int(dut.free_cut_channel.value))]
-        past = self.cycle - (LANE_LEAD - 1)
-        cuts = sorted(set(model_cuts + self.cut_expect.pop(past, [])))
-        if self.check_cuts and past in self.cut_history:
-            for got_pulse, got_channel in self.cut_history.pop(past):
-                if got_pulse != int(bool(cuts)):
-                    self.error("cut_pulse %d at %d expected %d", got_pulse, past, int(bool(cuts)))
-                elif cuts and got_channel != cuts[0]:
-                    self.error("cut_channel %d at %d expected %d", got_channel, past, cuts[0])
-        want = self.rdata_expect.pop(self.cycle, 0)
-        for name in ("lmem_rdata", "free_lmem_rdata"):
-            got = int(getattr(dut, name).value)
-            if got != want:
-                self.error("%s %032x expected %032x", name, got, want)
 
     def check_settling(self, settled):
         """filter_settling against the model, the settle bound and busy."""

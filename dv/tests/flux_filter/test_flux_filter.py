@@ -3,6 +3,7 @@
 import math
 import random
 from collections import deque
+from contextlib import asynccontextmanager
 
 import cocotb
 import numpy as np
@@ -312,6 +313,13 @@ class Bench:
         for _ in range(cycles):
             await self.step()
 
+    async def play_levels(self, config, cycles, amplitude):
+        """Load config, then random levels for cycles and the words still in flight."""
+        self.set_config(config)
+        await self.run(1)
+        self.queue_levels(cycles, amplitude)
+        await self.run(cycles + LEAD)
+
     async def run_until_settled(self, limit):
         """Step until the model is settled with nothing more queued, or limit cycles."""
         await self.run(LEAD + 1)
@@ -327,6 +335,15 @@ class Bench:
                            self.checked, self.compared, self.worst, self.errors)
         assert self.checked > 0
         assert self.errors == 0
+
+
+@asynccontextmanager
+async def started(dut, seed, test_mode=0):
+    """A bench out of reset, finished when the case returns."""
+    bench = Bench(dut, seed, test_mode)
+    await bench.start()
+    yield bench
+    bench.finish()
 
 
 # Coefficients across the supported ranges
@@ -393,147 +410,118 @@ async def random_body(bench, configs=6, cycles=1400):
 @cocotb.test(**watchdog(12000))
 async def random_coefficients_and_pulses(dut):
     """Random taps, poles and gains, random pulse streams with steps at every position."""
-    bench = Bench(dut, 1)
-    await bench.start()
-    await random_body(bench)
-    RANDOM_WORDS["gated"] = bench.words
-    bench.finish()
+    async with started(dut, 1) as bench:
+        await random_body(bench)
+        RANDOM_WORDS["gated"] = bench.words
 
 
 @cocotb.test(**watchdog(106000))
 async def longest_time_constant_settles(dut):
     """One section at the pole limit after a full-scale step settles within 2N + 12 cycles."""
-    bench = Bench(dut, 2)
-    await bench.start()
-    bench.offset = 0
-    bench.queue_flat(8, -32768)
-    await bench.run(8)
-    config = Config(IDENTITY, [(LONGEST, (-600) & 0xFFFF), (0, 0), (0, 0), (0, 0)])
-    bench.set_config(config)
-    await bench.run(LEAD + 4)
-    bench.queue_flat(2, -32768)
-    bench.upcoming.append([-32768, 32767, 32767, 32767])
-    bench.queue_flat(1, 32767)
-    bound = config.model().settle_bound()
-    settled = await bench.run_until_settled(bound + 40)
-    await bench.run(20)
-    assert settled, "the model did not settle"
-    rises = [rise for rise in bench.settled_rises if rise[0] is not None]
-    assert rises, "settled never rose after the step"
-    last_change, rise = rises[-1]
-    dut._log.info("settled %d cycles after the last changed word, bound %d", rise - last_change, bound)
-    if rise - last_change > bound:
-        bench.error("settle took %d cycles, bound %d", rise - last_change, bound)
-    bench.finish()
+    async with started(dut, 2) as bench:
+        bench.offset = 0
+        bench.queue_flat(8, -32768)
+        await bench.run(8)
+        config = Config(IDENTITY, [(LONGEST, (-600) & 0xFFFF), (0, 0), (0, 0), (0, 0)])
+        bench.set_config(config)
+        await bench.run(LEAD + 4)
+        bench.queue_flat(2, -32768)
+        bench.upcoming.append([-32768, 32767, 32767, 32767])
+        bench.queue_flat(1, 32767)
+        bound = config.model().settle_bound()
+        settled = await bench.run_until_settled(bound + 40)
+        await bench.run(20)
+        assert settled, "the model did not settle"
+        rises = [rise for rise in bench.settled_rises if rise[0] is not None]
+        assert rises, "settled never rose after the step"
+        last_change, rise = rises[-1]
+        dut._log.info("settled %d cycles after the last changed word, bound %d", rise - last_change, bound)
+        if rise - last_change > bound:
+            bench.error("settle took %d cycles, bound %d", rise - last_change, bound)
 
 
 @cocotb.test(**watchdog(9000))
 async def each_section_off(dut):
     """Each section off alone, from its gain and with raw B left nonzero."""
-    bench = Bench(dut, 3)
-    await bench.start()
-    rng = bench.rng
-    for k in range(SECTIONS):
-        sections = random_sections(rng)
-        sections[k] = (sections[k][0], 0)
-        bench.set_config(Config(random_taps(rng), sections))
-        await bench.run(1)
-        bench.queue_levels(400, 10000)
-        await bench.run(400 + LEAD)
-        on = [True] * SECTIONS
-        on[k] = False
-        bench.set_config(raw_config(rng, on))
-        await bench.run(1)
-        bench.queue_levels(400, 1500)
-        await bench.run(400 + LEAD)
-    bench.finish()
+    async with started(dut, 3) as bench:
+        rng = bench.rng
+        for k in range(SECTIONS):
+            sections = random_sections(rng)
+            sections[k] = (sections[k][0], 0)
+            await bench.play_levels(Config(random_taps(rng), sections), 400, 10000)
+            on = [True] * SECTIONS
+            on[k] = False
+            await bench.play_levels(raw_config(rng, on), 400, 1500)
 
 
 @cocotb.test(**watchdog(6000))
 async def output_saturation(dut):
     """Wide taps and large gains clamp the output, and a clamped x sets SAT on its own."""
-    bench = Bench(dut, 4)
-    await bench.start()
-    rng = bench.rng
-    for index in range(4):
-        taps = random_taps(rng, wide=True) if index % 2 else [0x7FFF] + [0] * 7
-        sections = [(pole_for(rng.uniform(2, 200)), rng.choice([0x7FFF, 0x8000])) for _ in range(SECTIONS)]
-        bench.offset = rng.choice([-20000, 0, 20000])
-        await bench.run(LEAD + 1)
-        bench.set_config(Config(taps, sections))
-        await bench.run(1)
-        bench.queue_levels(700, 32768)
-        await bench.run(700 + LEAD)
-    bench.finish()
+    async with started(dut, 4) as bench:
+        rng = bench.rng
+        for index in range(4):
+            taps = random_taps(rng, wide=True) if index % 2 else [0x7FFF] + [0] * 7
+            sections = [(pole_for(rng.uniform(2, 200)), rng.choice([0x7FFF, 0x8000])) for _ in range(SECTIONS)]
+            bench.offset = rng.choice([-20000, 0, 20000])
+            await bench.run(LEAD + 1)
+            await bench.play_levels(Config(taps, sections), 700, 32768)
 
 
 @cocotb.test(**watchdog(8000))
 async def raw_coefficients(dut):
     """A and B that no single pole gives, every section on."""
-    bench = Bench(dut, 5)
-    await bench.start()
-    for _ in range(5):
-        bench.set_config(raw_config(bench.rng, [True] * SECTIONS))
-        await bench.run(1)
-        bench.queue_levels(1200, 1500)
-        await bench.run(1200 + LEAD)
-    bench.finish()
+    async with started(dut, 5) as bench:
+        for _ in range(5):
+            await bench.play_levels(raw_config(bench.rng, [True] * SECTIONS), 1200, 1500)
 
 
 @cocotb.test(**watchdog(8000))
 async def disabled_path(dut):
     """Disabled, the word is the live offset plus w, and disabling in a tail drops the filter at once."""
-    bench = Bench(dut, 6)
-    await bench.start()
-    rng = bench.rng
-    for _ in range(300):
-        bench.offset = rng.randint(-32768, 32767) if rng.random() < 0.3 else bench.offset
-        bench.queue_levels(4, 32768)
-        await bench.run(4)
-    bench.offset = 0
-    bench.queue_flat(LEAD + 1, 0)
-    await bench.run(LEAD + 1)
-    for _ in range(4):
-        bench.set_config(Config(random_taps(rng), random_sections(rng)))
-        await bench.run(1)
-        bench.queue_levels(150, 12000)
-        await bench.run(150 + LEAD)
-        bench.enable = 0
-        for _ in range(100):
-            bench.offset = rng.randint(-20000, 20000) if rng.random() < 0.1 else bench.offset
-            await bench.run(1)
-
-        # Words in flight at a load are equal, as on a drained channel
+    async with started(dut, 6) as bench:
+        rng = bench.rng
+        for _ in range(300):
+            bench.offset = rng.randint(-32768, 32767) if rng.random() < 0.3 else bench.offset
+            bench.queue_levels(4, 32768)
+            await bench.run(4)
+        bench.offset = 0
+        bench.queue_flat(LEAD + 1, 0)
         await bench.run(LEAD + 1)
-    bench.finish()
+        for _ in range(4):
+            await bench.play_levels(Config(random_taps(rng), random_sections(rng)), 150, 12000)
+            bench.enable = 0
+            for _ in range(100):
+                bench.offset = rng.randint(-20000, 20000) if rng.random() < 0.1 else bench.offset
+                await bench.run(1)
+
+            # Words in flight at a load are equal, as on a drained channel
+            await bench.run(LEAD + 1)
 
 
 @cocotb.test(**watchdog(8000))
 async def load_mid_stream_and_at_rest(dut):
     """Loads with new settings inside a tail, at rest, and with a moved offset."""
-    bench = Bench(dut, 7)
-    await bench.start()
-    rng = bench.rng
-    bench.set_config(Config(random_taps(rng), short_sections(rng)))
-    await bench.run(1)
-    for index in range(10):
-        bench.queue_levels(200, 12000)
-        await bench.run(200 + LEAD)
-        if index % 3 == 2:
-            assert await bench.run_until_settled(3000), "the model did not settle"
-            await bench.run(3)
-        # An offset moved ahead of the load is filtered as a step, and one moved with
-        # the load reaches x five cycles later.
-        if index % 4 == 1:
-            bench.offset = rng.randint(-4000, 4000)
-        bench.queue_flat(LEAD + 2, bench.level)
-        await bench.run(LEAD + 1)
-        if index % 4 == 3:
-            bench.offset = rng.randint(-4000, 4000)
-        sections = short_sections(rng) if index % 3 == 1 else bench.config.sections
-        bench.set_config(Config(random_taps(rng), sections))
-        await bench.run(12)
-    bench.finish()
+    async with started(dut, 7) as bench:
+        rng = bench.rng
+        bench.set_config(Config(random_taps(rng), short_sections(rng)))
+        await bench.run(1)
+        for index in range(10):
+            bench.queue_levels(200, 12000)
+            await bench.run(200 + LEAD)
+            if index % 3 == 2:
+                assert await bench.run_until_settled(3000), "the model did not settle"
+                await bench.run(3)
+            # An offset moved ahead of the load is filtered as a step, and one moved with
+            # the load reaches x five cycles later.
+            if index % 4 == 1:
+                bench.offset = rng.randint(-4000, 4000)
+            bench.queue_flat(LEAD + 2, bench.level)
+            await bench.run(LEAD + 1)
+            if index % 4 == 3:
+                bench.offset = rng.randint(-4000, 4000)
+            sections = short_sections(rng) if index % 3 == 1 else bench.config.sections
+            bench.set_config(Config(random_taps(rng), sections))
+            await bench.run(12)
 
 
 async def reset_in_tail(bench, block):
@@ -568,30 +556,24 @@ async def reset_in_tail(bench, block):
 @cocotb.test(**watchdog(4000))
 async def core_reset_in_tail(dut):
     """Core reset in a tail with the offset moving, and the words of the first cycles after it."""
-    bench = Bench(dut, 8)
-    await bench.start()
-    await reset_in_tail(bench, block=False)
-    bench.enable = 0
-    await reset_in_tail(bench, block=False)
-    bench.finish()
+    async with started(dut, 8) as bench:
+        await reset_in_tail(bench, block=False)
+        bench.enable = 0
+        await reset_in_tail(bench, block=False)
 
 
 @cocotb.test(**watchdog(4000))
 async def block_reset_in_tail(dut):
     """Block reset in a tail clears the sections, so the bus leaves the reset at zero."""
-    bench = Bench(dut, 9)
-    await bench.start()
-    await reset_in_tail(bench, block=True)
-    bench.finish()
+    async with started(dut, 9) as bench:
+        await reset_in_tail(bench, block=True)
 
 
 @cocotb.test(**watchdog(12000))
 async def test_mode_open(dut):
     """With test_mode high every gate is open and the words are those of the gated run."""
-    bench = Bench(dut, 1, test_mode=1)
-    await bench.start()
-    await random_body(bench)
-    gated = RANDOM_WORDS.get("gated")
-    if gated is not None and gated != bench.words:
-        bench.error("words differ from the run with test_mode low")
-    bench.finish()
+    async with started(dut, 1, test_mode=1) as bench:
+        await random_body(bench)
+        gated = RANDOM_WORDS.get("gated")
+        if gated is not None and gated != bench.words:
+            bench.error("words differ from the run with test_mode low")
