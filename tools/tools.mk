@@ -28,7 +28,7 @@ VERILATOR_MAKE_FLAGS = $(SUB_JOBS) OPT_FAST=-O2 OPT_SLOW=-O1
 verilator_build = verilator -cc --exe -Mdir $(5) --top-module $(1) \
 	$(VERILATOR_FLAGS) $(if $(filter 1,$(RTL_COVERAGE)),$(VERILATOR_COVERAGE_FLAGS)) \
 	-LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
-	-Irtl $(2) $(addprefix -D,$(3)) $(addprefix -G,$(4)) $(COCOTB_VERILATOR_CPP) \
+	-Irtl dv/verilator.vlt $(2) $(addprefix -D,$(3)) $(addprefix -G,$(4)) $(COCOTB_VERILATOR_CPP) \
 	&& $(MAKE) -s -C $(5) -f Vtop.mk $(VERILATOR_MAKE_FLAGS)
 
 # $(call verilator_run,object dir,seed,output dir)
