@@ -1067,7 +1067,7 @@ The host writes per channel an enable, the taps ``H_j`` (signed 16-bit,
 ``G_k`` (signed 16-bit, ``g_k = G_k / 2^15``). The identity is ``H_0 =
 0x4000`` with every other tap and every gain zero. A section with
 ``G_k = 0`` is off. The pole limit gives time constants up to 2^15 samples
-(22.7 us), the supported range, over which every output sample is within
+(22.8 us), the supported range, over which every output sample is within
 2 LSB of the same filter computed in double precision from ``h``, ``r`` and
 ``g``, wherever neither saturates.
 

@@ -88,7 +88,7 @@ rules can meet.
   rounding after the tone sum.
 - Sixteen flux channels with scale, offset and hold.
 - A predistortion filter in every flux channel: eight FIR taps and four
-  exponential sections with time constants up to 2^15 samples (22.7 us),
+  exponential sections with time constants up to 2^15 samples (22.8 us),
   bit-exact to the model and within 2 LSB of a double-precision filter,
   settling in a bounded time that the specification gives per pole. The
   calibration bank derives the block coefficients from each pole and gain
@@ -283,9 +283,10 @@ reason.
   bounds it below 2^32 units for every supported pole and input, a bound
   checker asserts that bound in every test, and so no test can drive a
   saturated state. The output clamp and its SAT bit are tested.
-- The filter unit test does not compare the SAT bit during a reset or in the
-  three cycles after a load or a core reset, where the bus holds the settled
-  value. The top-level tests compare SAT from the registers only.
+- The filter unit test does not compare the SAT bit during a core reset or
+  in the four cycles from a load, where the bus holds the settled value. No
+  directed test drives a settled value that clamps. The top-level tests
+  compare SAT from the registers only.
 - The gate proofs of the flux filter run at reduced size: the FIR part of
   the input gate and the output gate at two taps, with one-bit taps and
   three-bit coefficients, because at six and eight taps the induction did not
