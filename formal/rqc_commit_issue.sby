@@ -12,7 +12,8 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 # The bank's clock-gate wrappers are read as built around the pass-every-edge

@@ -1,4 +1,5 @@
-# Clock gates of the flux filter registers, run from the repository root
+# Clock gates of the flux filter registers on two channels, run from the
+# repository root
 
 [tasks]
 prove
@@ -15,7 +16,7 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS ICGx1_ASAP7_75t_R_open.v rqc_clock_gate.v rqc_calib_derive.v rqc_calib_filter_channel.v rqc_calib_filter.v rqc_gate_calib_filter_formal.sv --top rqc_gate_calib_filter_formal
+read_slang -G CHANNELS=2 -D SYNTHESIS ICGx1_ASAP7_75t_R_open.v rqc_clock_gate.v rqc_calib_derive.v rqc_calib_filter_channel.v rqc_calib_filter.v rqc_gate_calib_filter_formal.sv --top rqc_gate_calib_filter_formal
 prep -top rqc_gate_calib_filter_formal
 
 [files]

@@ -2,21 +2,22 @@
 
 // Proof harness for the clock gates of the flux filter registers: each
 // channel's shadow and active groups and the derivation operands
-module rqc_gate_calib_filter_formal (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     test_mode,
-    input logic                     wr_en,
-    input logic [              7:0] index,
-    input logic [             63:0] wr_data,
-    input logic [              7:0] wr_strb,
-    input logic                     rd_active,
-    input logic                     copy_start,
-    input logic                     copy,
-    input logic [`RQC_NUM_FLUX-1:0] filter_settling
+module rqc_gate_calib_filter_formal #(
+    parameter int CHANNELS = `RQC_NUM_FLUX
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                test_mode,
+    input logic                wr_en,
+    input logic [         7:0] index,
+    input logic [        63:0] wr_data,
+    input logic [         7:0] wr_strb,
+    input logic                rd_active,
+    input logic                copy_start,
+    input logic                copy,
+    input logic [CHANNELS-1:0] filter_settling
 );
 
-  localparam int CHANNELS = `RQC_NUM_FLUX;
   localparam int SECTIONS = `RQC_FILTER_SECTIONS;
   localparam int TAPS_W = `RQC_FILTER_TAPS * `RQC_FILTER_TAP_W;
   localparam int GROUP_W = 1 + TAPS_W + SECTIONS * `RQC_FILTER_SECTION_STORE_W;
@@ -38,7 +39,9 @@ module rqc_gate_calib_filter_formal (
   logic [     CHANNELS*`RQC_FILTER_TAP_SUM_W-1:0] filter_tap_sum;
   // verilator lint_on UNUSEDSIGNAL
 
-  rqc_calib_filter dut (
+  rqc_calib_filter #(
+      .CHANNELS(CHANNELS)
+  ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .test_mode      (test_mode),

@@ -2,7 +2,11 @@
 
 // Proof harness for the clock gates of results: no register behind a shut
 // gate would have changed on that edge
-module rqc_gate_results_formal (
+module rqc_gate_results_formal #(
+    parameter int RECORD_DEPTH = 4,
+    parameter int STATS_QUBITS = 2,
+    parameter int HIST_BINS    = 8
+) (
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      core_rst_n,
@@ -32,7 +36,9 @@ module rqc_gate_results_formal (
     input logic [                               7:0] rb_wstrb
 );
 
-  localparam int DEPTH = 4;
+  localparam int DEPTH = RECORD_DEPTH;
+  localparam int TONES = STATS_QUBITS;
+  localparam int BANK_DEPTH = HIST_BINS / 2;
   localparam int LAG = `RQC_STATS_LAG_DEPTH;
   localparam int STAGED_W = 1 + `RQC_REC_SHOT_W + 1 + 1 + 8 + 8 + `RQC_TIME_W;
   localparam int HIST_CFG_W = 4 * `RQC_HIST_MAX_QUBITS + 4;
@@ -48,8 +54,8 @@ module rqc_gate_results_formal (
 
   rqc_results #(
       .RECORD_DEPTH(DEPTH),
-      .STATS_QUBITS(2),
-      .HIST_BINS   (8)
+      .STATS_QUBITS(TONES),
+      .HIST_BINS   (HIST_BINS)
   ) u (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -110,26 +116,26 @@ module rqc_gate_results_formal (
   wire [HIST_CFG_W+`RQC_RR_W+65:0] bus_group = {
     u.hist_cfg_reg, u.request_empty, u.request_result, u.hist_read_reg, u.rb_res_rdata
   };
-  wire [DEPTH*STAGED_W-1:0] stage_group = {
-    u.u_stage.entry[3], u.u_stage.entry[2], u.u_stage.entry[1], u.u_stage.entry[0]
-  };
-  wire [5*`RQC_REC_W-1:0] fifo_group = {
-    u.u_fifo.u_records.g_flops.mem[3],
-    u.u_fifo.u_records.g_flops.mem[2],
-    u.u_fifo.u_records.g_flops.mem[1],
-    u.u_fifo.u_records.g_flops.mem[0],
-    u.u_fifo.u_records.g_flops.rd_data_reg
-  };
+  wire [DEPTH*STAGED_W-1:0] stage_group;
+  wire [(DEPTH+1)*`RQC_REC_W-1:0] fifo_group;
+
+  assign fifo_group[DEPTH*`RQC_REC_W+:`RQC_REC_W] = u.u_fifo.u_records.g_flops.rd_data_reg;
+
+  for (genvar k = 0; k < DEPTH; k++) begin : g_record
+    assign stage_group[k*STAGED_W+:STAGED_W] = u.u_stage.entry[k];
+    assign fifo_group[k*`RQC_REC_W+:`RQC_REC_W] = u.u_fifo.u_records.g_flops.mem[k];
+  end
+
   wire [2*`RQC_STATS_COUNT_W:0] boundary_group = {
     u.u_shot_stats.target_reg, u.u_shot_stats.last_reg, u.u_shot_stats.lead_marker_reg
   };
-  wire [5*`RQC_STATS_COUNT_W-1:0] live_group = {
+  wire [(3+TONES)*`RQC_STATS_COUNT_W-1:0] live_group = {
     u.u_shot_stats.popped_reg,
     u.u_shot_stats.live_counted_reg,
     u.u_shot_stats.live_lost_reg,
     u.u_shot_stats.live_excited_reg
   };
-  wire [5*`RQC_STATS_COUNT_W-1:0] snap_group = {
+  wire [(3+TONES)*`RQC_STATS_COUNT_W-1:0] snap_group = {
     u.u_shot_stats.snap_end,
     u.u_shot_stats.snap_counted,
     u.u_shot_stats.snap_lost,
@@ -160,25 +166,27 @@ module rqc_gate_results_formal (
   };
 
   // Histogram banks, in flops at this size
-  wire [4*5*`RQC_STATS_COUNT_W-1:0] ram_group;
+  localparam int BANK_W = (BANK_DEPTH + 1) * `RQC_STATS_COUNT_W;
+
+  wire [4*BANK_W-1:0] ram_group;
 
   for (genvar b = 0; b < 4; b++) begin : g_ram
-    assign ram_group[b*5*`RQC_STATS_COUNT_W+:5*`RQC_STATS_COUNT_W] = {
-      u.u_histogram.g_bank[b].u_bank.g_flops.mem[3],
-      u.u_histogram.g_bank[b].u_bank.g_flops.mem[2],
-      u.u_histogram.g_bank[b].u_bank.g_flops.mem[1],
-      u.u_histogram.g_bank[b].u_bank.g_flops.mem[0],
-      u.u_histogram.g_bank[b].u_bank.g_flops.rdata_reg
-    };
+    assign ram_group[b*BANK_W+BANK_DEPTH*`RQC_STATS_COUNT_W+:`RQC_STATS_COUNT_W] =
+        u.u_histogram.g_bank[b].u_bank.g_flops.rdata_reg;
+
+    for (genvar k = 0; k < BANK_DEPTH; k++) begin : g_word
+      assign ram_group[b*BANK_W+k*`RQC_STATS_COUNT_W+:`RQC_STATS_COUNT_W] =
+          u.u_histogram.g_bank[b].u_bank.g_flops.mem[k];
+    end
   end
 
-  // IQ sums of the two tones with statistics
-  wire [1023:0] bank_group[2];
-  wire [255:0] fold_group[2];
-  wire [255:0] closed_group[2];
-  wire [255:0] snap_iq_group[2];
+  // IQ sums of the tones with statistics
+  wire [1023:0] bank_group[TONES];
+  wire [255:0] fold_group[TONES];
+  wire [255:0] closed_group[TONES];
+  wire [255:0] snap_iq_group[TONES];
 
-  for (genvar t = 0; t < 2; t++) begin : g_iq
+  for (genvar t = 0; t < TONES; t++) begin : g_iq
     assign bank_group[t] = {
       u.u_iq_sums.g_tone[t].g_sums.u_tone.value_i_reg,
       u.u_iq_sums.g_tone[t].g_sums.u_tone.value_q_reg,
@@ -378,7 +386,7 @@ module rqc_gate_results_formal (
       .group    (ram_group)
   );
 
-  for (genvar t = 0; t < 2; t++) begin : g_iq_held
+  for (genvar t = 0; t < TONES; t++) begin : g_iq_held
     rqc_gate_held_formal #(
         .WIDTH(1024)
     ) u_bank_held (
@@ -424,8 +432,8 @@ module rqc_gate_results_formal (
     );
   end
 
-  // Lead queue of the IQ sums, one gate per entry, two tones a bank here
-  localparam int LEAD_W = 2 * (2 * `RQC_STATS_IQ_SUM_W + `RQC_STATS_COUNT_W);
+  // Lead queue of the IQ sums, one gate per entry
+  localparam int LEAD_W = TONES * (2 * `RQC_STATS_IQ_SUM_W + `RQC_STATS_COUNT_W);
 
   for (genvar k = 0; k < LAG; k++) begin : g_lead_held
     wire [LEAD_W-1:0] lead_group = u.u_iq_sums.u_lead.entry[k];
