@@ -168,11 +168,11 @@ Longer runs stay outside CI:
 
 | Target | What it runs | Last run |
 | --- | --- | --- |
-| `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1 in 28 minutes on two runs at once beside synthesis and layout (0.84 GB per run) |
+| `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1, and again on d770f74, whose RTL is the final release 1.1 RTL, in 5.7 minutes on three runs at once (17 CPU-minutes, 0.80 GB per run) |
 | `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 2 pieces of 10 (`COMMITS_FULL=20 COMMIT_PIECE=10 SHARDS=2`) passed on 5f3c502, 24 copies and 1,368 records, and the full run is still to be made |
 | `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 3.3 minutes on the release 1.1 RTL |
 | `make synth` | full-size synthesis and timing of `rqc_top` | 4,889,817 cells on the frozen release 1.1 RTL (90a8bc1), the layout estimate misses 360 MHz by 60 ps; netlist after 78 minutes on one thread of a shared machine, 17.1 GB at the peak (see `syn/README.rst`). Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
-| `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | on the frozen release 1.1 RTL (90a8bc1), flux, the calibration bank, the timeline and results pass, in one call of 59 minutes and 2.5 GB at the peak on a shared machine; tone synthesis is laid out (35 minutes) but its equivalence check did not run; the six units whose RTL did not change keep their release 1.0 runs (ten units in 25 minutes and 4.2 GB); see `syn/README.rst` |
+| `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit whose RTL changed in release 1.1 passes: flux, the calibration bank, the timeline and results on 90a8bc1, in one call of 59 minutes and 2.5 GB at the peak on a shared machine; tone synthesis on 90a8bc1, whose tone sources are final, with its equivalence check run alone in 12 minutes and about 15.7 GB; the host port on f796089 in 4.8 minutes and 0.7 GB; the five units whose RTL did not change keep their release 1.0 runs (25 minutes and 4.2 GB); see `syn/README.rst` |
 | `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the frozen release 1.1 RTL (90a8bc1, 629,474 cells), the flux pulse through every tap and section of channel 0's filter; synthesis in 13.1 minutes and 3.7 GB, then the two simulations in 24.7 minutes and 8.1 GB at the peak, on a shared machine |
 | `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the release RTL (739,792 cells, 212 cycles of converter words compared with the model) in 11.5 minutes, 12.1 GB at the peak |
 | `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | both passed on the release netlist of 3,147,830 cells, in one simulation from unknown values (208 and about 11,800 cycles, every converter word, result and record of the Bell-state test against the model), in 7.3 minutes and 21.3 GB at the peak |
@@ -201,7 +201,7 @@ Longer runs stay outside CI:
 | Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 40 proof and cover tasks of `formal/` passed on the frozen release 1.1 RTL (90a8bc1), every clock gate among them, the flux filter's and the bank filter's gates and the commit proof's filter terms included; 26 minutes on one job slot of a shared machine | `make formal` |
 | Mutants killed | all, at most two waived | 39 of 42 rows killed on the frozen release 1.1 RTL (90a8bc1), each on the one test case its row names, which passes unmutated; the 12 rows drawn over the release 1.1 lines (M34 to M45) all killed; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` | `make mutants`, `make mutants-prove` |
 | Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 60 ps on the release 1.1 RTL, 4,889,817 cells (78 minutes, 17.1 GB, one thread); met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
-| Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | ten of eleven runs pass, the largest units at reduced size: flux, the calibration bank, the timeline and results on the release 1.1 RTL (worst setup slack 157 ps, flux at the slow corner, worst hold slack 15 ps), and the six unchanged units on the release 1.0 RTL, the event queue alone at its full depth of 32 among them; tone synthesis is laid out on the release 1.1 RTL with 5.9 ps of setup slack but not proved equal (see Known issues); figures per unit in `syn/README.rst` | `make pnr` |
+| Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all eleven runs pass, the largest units at reduced size: flux, the calibration bank, the timeline, results, tone synthesis and the host port on the release 1.1 RTL (worst setup slack 5.9 ps, tone synthesis at the slow corner, worst hold slack 12.4 ps), and the five unchanged units on the release 1.0 RTL, the event queue alone at its full depth of 32 among them; figures per unit in `syn/README.rst` | `make pnr` |
 | A top-level test on a synthesized netlist | one test passes | on the release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (629,474 cells), from unknown values and against the model; on the release 1.0 RTL, the Bell-state test passed on the netlist of the top reduced to qubits 0 and 1 (739,792 cells) and, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
 
 ## Known issues
@@ -214,11 +214,6 @@ reason.
   and `make gate-sim-bell` leave out most tones, 15 flux channels and 28
   entries of every queue. The full-size netlist runs only the reset check
   and the Bell-state test (`make gate-sim`).
-- Tone synthesis has not passed `make pnr` on the release 1.1 RTL, whose
-  tone player changed. Its layout routes every net with no DRC violation
-  and meets both corners (5.9 ps of setup slack at the slow corner), but its
-  equivalence check, which needs about 12 GB, was held back while the
-  full-size synthesis held 17 GB and was not run.
 - `make gate-sim-bell` and `make gate-sim` have not been run on the release
   1.1 RTL. Their figures are those of release 1.0. The full-size netlist has
   grown from 3.1 to 4.9 million cells, and its simulation held 21.3 GB at
