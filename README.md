@@ -171,7 +171,7 @@ Longer runs stay outside CI:
 | `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1, and again on d770f74, whose RTL is the final release 1.1 RTL, in 5.7 minutes on three runs at once (17 CPU-minutes, 0.80 GB per run) |
 | `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 2 pieces of 10 (`COMMITS_FULL=20 COMMIT_PIECE=10 SHARDS=2`) passed on 5f3c502, 24 copies and 1,368 records, and the full run is still to be made |
 | `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 3.3 minutes on the release 1.1 RTL |
-| `make synth` | full-size synthesis and timing of `rqc_top` | 4,889,817 cells on the frozen release 1.1 RTL (90a8bc1), the layout estimate misses 360 MHz by 60 ps; netlist after 78 minutes on one thread of a shared machine, 17.1 GB at the peak (see `syn/README.rst`). Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
+| `make synth` | full-size synthesis and timing of `rqc_top` | 4,871,454 cells on the final release 1.1 RTL (f796089), the layout estimate misses 360 MHz by 48.5 ps; 58.6 minutes on one thread of a shared machine, 17.7 GB at the peak. The first run, on 90a8bc1, missed by 60 ps (see `syn/README.rst`). Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
 | `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit whose RTL changed in release 1.1 passes: flux, the calibration bank, the timeline and results on 90a8bc1, in one call of 59 minutes and 2.5 GB at the peak on a shared machine; tone synthesis on 90a8bc1, whose tone sources are final, with its equivalence check run alone in 12 minutes and about 15.7 GB; the host port on f796089 in 4.8 minutes and 0.7 GB; the five units whose RTL did not change keep their release 1.0 runs (25 minutes and 4.2 GB); see `syn/README.rst` |
 | `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the frozen release 1.1 RTL (90a8bc1, 629,474 cells), the flux pulse through every tap and section of channel 0's filter; synthesis in 13.1 minutes and 3.7 GB, then the two simulations in 24.7 minutes and 8.1 GB at the peak, on a shared machine |
 | `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the release RTL (739,792 cells, 212 cycles of converter words compared with the model) in 11.5 minutes, 12.1 GB at the peak |
@@ -200,7 +200,7 @@ Longer runs stay outside CI:
 | Line and branch coverage, and the test plan's cover points | 90%, every cover point | on the frozen release 1.1 RTL (90a8bc1) seven runs stopped on the flux filter checker's decay property under Verilator and were left out of the merge; the other 29 of the 36 runs gave 99.6% of lines (513 of 515), 99.7% of branches (1,592 of 1,596) and 68 of 76 cover points, the eight flux filter points not found. That property is now left out of the Verilator builds (see Known issues), and `make test-verilator-flux_filter` then passes 10 of 10; the whole `make coverage` has not been run again since. Release 1.0: 100.0% of lines, 99.4% of branches, 68 of 68 cover points | `make coverage` |
 | Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 40 proof and cover tasks of `formal/` passed on the frozen release 1.1 RTL (90a8bc1), every clock gate among them, the flux filter's and the bank filter's gates and the commit proof's filter terms included; 26 minutes on one job slot of a shared machine | `make formal` |
 | Mutants killed | all, at most two waived | 39 of 42 rows killed on the frozen release 1.1 RTL (90a8bc1), each on the one test case its row names, which passes unmutated; the 12 rows drawn over the release 1.1 lines (M34 to M45) all killed; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` | `make mutants`, `make mutants-prove` |
-| Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 60 ps on the release 1.1 RTL, 4,889,817 cells (78 minutes, 17.1 GB, one thread); met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
+| Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 48.5 ps on the final release 1.1 RTL, 4,871,454 cells (58.6 minutes, 17.7 GB, one thread), after a first run missed by 60 ps; met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all eleven runs pass, the largest units at reduced size: flux, the calibration bank, the timeline, results, tone synthesis and the host port on the release 1.1 RTL (worst setup slack 5.9 ps, tone synthesis at the slow corner, worst hold slack 12.4 ps), and the five unchanged units on the release 1.0 RTL, the event queue alone at its full depth of 32 among them; figures per unit in `syn/README.rst` | `make pnr` |
 | A top-level test on a synthesized netlist | one test passes | on the release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (629,474 cells), from unknown values and against the model; on the release 1.0 RTL, the Bell-state test passed on the netlist of the top reduced to qubits 0 and 1 (739,792 cells) and, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
 
@@ -218,13 +218,18 @@ reason.
   1.1 RTL. Their figures are those of release 1.0. The full-size netlist has
   grown from 3.1 to 4.9 million cells, and its simulation held 21.3 GB at
   release 1.0, so it is not expected to fit on a 24 GB machine.
-- The full-size synthesis of the release 1.1 RTL misses 360 MHz by 60 ps in
-  the synthesis tool's estimate of the layout (`make synth`, 4,889,817
-  cells). Its latest path runs in the timeline from the timebase's SYNC load
-  register to the unit's `SYNC_DONE` error output, which leaves that path
-  little of the period inside the unit. Several other unit outputs miss by
-  20 to 34 ps in the same estimate. The fix belongs in the RTL and has not
-  been made. The full design is not laid out. The units are laid out alone
+- The full-size synthesis of the release 1.1 RTL misses 360 MHz by 48.5 ps
+  in the synthesis tool's estimate of the layout (`make synth`, 4,871,454
+  cells), after two attempts. The first missed by 60 ps, and the merge of
+  the error events then moved from the top level into the host port. Every
+  failing path now runs from a register straight to a unit output: the
+  timeline's unused `err_set[13]` copy of `SYNC_DONE` (-48.5 ps, which a
+  tie-off would remove), its `lane_wake` (-36 ps) and queue ready (-35 ps)
+  outputs, and the tone synthesis read data, active tone frequencies and
+  readout record flags (-22 to -24 ps). Their receivers use them in the same
+  cycle, so a register on the way would move a specified cycle. The paths
+  and the reason each stays are in `syn/README.rst`. The full design is not
+  laid out. The units are laid out alone
   against port budgets, the largest at reduced size, so paths between units
   are timed by the estimate alone. The per-unit figures with ideal clocks
   are in `syn/README.rst`.
