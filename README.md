@@ -227,8 +227,9 @@ reason.
   tie-off would remove), its `lane_wake` (-36 ps) and queue ready (-35 ps)
   outputs, and the tone synthesis read data, active tone frequencies and
   readout record flags (-22 to -24 ps). Their receivers use them in the same
-  cycle, so a register on the way would move a specified cycle. The paths
-  and the reason each stays are in `syn/README.rst`. The full design is not
+  cycle, so each needs its value worked out a cycle earlier at the source,
+  or a register on the way would move a specified cycle. That was not done.
+  The paths and the reason each stays are in `syn/README.rst`. The full design is not
   laid out. The units are laid out alone
   against port budgets, the largest at reduced size, so paths between units
   are timed by the estimate alone. The per-unit figures with ideal clocks
