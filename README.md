@@ -288,6 +288,11 @@ reason.
   in the four cycles from a load, where the bus holds the settled value. No
   directed test drives a settled value that clamps. The top-level tests
   compare SAT from the registers only.
+- Weak spots of the flux benches: the filtered flux bench never reads the
+  envelope memory, so its host read check sees only zero data (the flux
+  bench's `host_access_and_resets` checks reads); `resets_in_mid_tail` and
+  `host_access_and_resets` leave the cut check off; and the filter's input
+  saturation is driven by one case only (`output_saturation`).
 - The gate proofs of the flux filter run at reduced size: the FIR part of
   the input gate and the output gate at two taps, with one-bit taps and
   three-bit coefficients, because at six and eight taps the induction did not
