@@ -288,6 +288,11 @@ reason.
   in the four cycles from a load, where the bus holds the settled value. No
   directed test drives a settled value that clamps. The top-level tests
   compare SAT from the registers only.
+- The calibration bank grew from about 26,000 cells in release 1.0 to about
+  193,000, because its shadow and active copies each hold the derived
+  filter coefficients of all 16 channels. They sit behind clock gates, so
+  they add no idle switching, but their area and leakage were not weighed
+  against deriving the active set again at a commit.
 - Weak spots of the flux benches: the filtered flux bench never reads the
   envelope memory, so its host read check sees only zero data (the flux
   bench's `host_access_and_resets` checks reads); `resets_in_mid_tail` and
