@@ -174,7 +174,7 @@ Longer runs stay outside CI:
 | `make synth` | full-size synthesis and timing of `rqc_top` | 4,871,454 cells on the final release 1.1 RTL (f796089), the layout estimate misses 360 MHz by 48.5 ps; 58.6 minutes on one thread of a shared machine, 17.7 GB at the peak. The first run, on 90a8bc1, missed by 60 ps (see `syn/README.rst`). Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
 | `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit whose RTL changed in release 1.1 passes: flux, the calibration bank, the timeline and results on 90a8bc1, in one call of 59 minutes and 2.5 GB at the peak on a shared machine; tone synthesis on 90a8bc1, whose tone sources are final, with its equivalence check run alone in 12 minutes and about 15.7 GB; the host port on f796089 in 4.8 minutes and 0.7 GB; the five units whose RTL did not change keep their release 1.0 runs (25 minutes and 4.2 GB); see `syn/README.rst` |
 | `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the final release 1.1 RTL (d770f74, 629,017 cells), the flux pulse through every tap and section of channel 0's filter (99 flux words changed by the filter, 164 cycles compared); 12.1 minutes in all and 11.0 GB at the peak, on a shared machine. They passed on 90a8bc1 before |
-| `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the release RTL (739,792 cells, 212 cycles of converter words compared with the model) in 11.5 minutes, 12.1 GB at the peak |
+| `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the final release 1.1 RTL (d770f74, 879,801 cells, 212 cycles of converter words compared with the model) in 13.4 minutes, 15.3 GB at the peak, on a shared machine; release 1.0: 739,792 cells, 11.5 minutes, 12.1 GB |
 | `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | both passed on the release netlist of 3,147,830 cells, in one simulation from unknown values (208 and about 11,800 cycles, every converter word, result and record of the Bell-state test against the model), in 7.3 minutes and 21.3 GB at the peak |
 | `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 and M33 proved on the release RTL in 8 minutes, and again on the frozen release 1.1 RTL (90a8bc1) in 15 minutes on a shared machine |
 
@@ -202,7 +202,7 @@ Longer runs stay outside CI:
 | Mutants killed | all, at most two waived | 39 of 42 rows killed on the frozen release 1.1 RTL (90a8bc1), each on the one test case its row names, which passes unmutated; the 12 rows drawn over the release 1.1 lines (M34 to M45) all killed; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` | `make mutants`, `make mutants-prove` |
 | Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 48.5 ps on the final release 1.1 RTL, 4,871,454 cells (58.6 minutes, 17.7 GB, one thread), after a first run missed by 60 ps; met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all eleven runs pass, the largest units at reduced size: flux, the calibration bank, the timeline, results, tone synthesis and the host port on the release 1.1 RTL (worst setup slack 5.9 ps, tone synthesis at the slow corner, worst hold slack 12.4 ps), and the five unchanged units on the release 1.0 RTL, the event queue alone at its full depth of 32 among them; figures per unit in `syn/README.rst` | `make pnr` |
-| A top-level test on a synthesized netlist | one test passes | on the final release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (629,017 cells), from unknown values and against the model; on the release 1.0 RTL, the Bell-state test passed on the netlist of the top reduced to qubits 0 and 1 (739,792 cells) and, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
+| A top-level test on a synthesized netlist | one test passes | on the final release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (629,017 cells), from unknown values and against the model; the Bell-state test passes on the netlist of the top reduced to qubits 0 and 1 (879,801 cells); on the release 1.0 RTL it also passed, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
 
 ## Known issues
 
@@ -214,10 +214,11 @@ reason.
   and `make gate-sim-bell` leave out most tones, 15 flux channels and 28
   entries of every queue. The full-size netlist runs only the reset check
   and the Bell-state test (`make gate-sim`).
-- `make gate-sim-bell` and `make gate-sim` have not been run on the release
-  1.1 RTL. Their figures are those of release 1.0. The full-size netlist has
-  grown from 3.1 to 4.9 million cells, and its simulation held 21.3 GB at
-  release 1.0, so it is not expected to fit on a 24 GB machine.
+- `make gate-sim` has not been run on the release 1.1 RTL. The full-size
+  netlist has grown from 3.1 to 4.9 million cells, its simulation held
+  21.3 GB at release 1.0, and the reduced Bell-state netlist alone now
+  holds 15.3 GB, so it does not fit on a 24 GB machine. The reduced runs
+  (`make gate-sim-reduced`, `make gate-sim-bell`) pass on the final RTL.
 - The full-size synthesis of the release 1.1 RTL misses 360 MHz by 48.5 ps
   in the synthesis tool's estimate of the layout (`make synth`, 4,871,454
   cells), after two attempts. The first missed by 60 ps, and the merge of
