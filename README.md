@@ -150,13 +150,15 @@ slang on every file list in `rtl/`, with and without macro mapping, and
 `rtl/lint_waivers.vlt` gives the reason for each waiver. It also reads the
 bound checkers with the top and fails on a checker port tied to a name that
 the bound module lacks. `make test` runs every
-cocotb test declared in `dv/tests/*/test.mk` from a random initial state with
-assertions on, and closes with `N passed, N failed`. `make test-NAME` runs one
+cocotb test declared in `dv/tests/*/test.mk` with assertions on, from a
+random initial state or, for the six tests that set `START := x`, from unknown
+values, together with the reference model's own tests, and closes with
+`N passed, N failed`. `make test-NAME` runs one
 test, and `make test-verilator-NAME` or `make test SIM=verilator` runs the
 same testbench under Verilator. `make elab` elaborates each top in `ELAB_TOPS`
 with chip rules and fails on any latch outside the clock gate, combinational
-loop, or undriven or multiply driven net. `make coverage` runs every test
-again under Verilator and fails below 90% of lines or branches or when a cover
+loop, or undriven or multiply driven net. `make coverage` runs the 36 tests
+that start from a random state again under Verilator and fails below 90% of lines or branches or when a cover
 point of the test plan is not hit. Tests with the same top, sources and
 parameters share one Verilator model. `make formal` runs the proofs in
 `formal/`, each task as a job of its own, and fails on any proof that is not
@@ -168,15 +170,15 @@ Longer runs stay outside CI:
 
 | Target | What it runs | Last run |
 | --- | --- | --- |
-| `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1, and again on d770f74, whose RTL is the final release 1.1 RTL, in 5.7 minutes on three runs at once (17 CPU-minutes, 0.80 GB per run) |
-| `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 2 pieces of 10 (`COMMITS_FULL=20 COMMIT_PIECE=10 SHARDS=2`) passed on 5f3c502, 24 copies and 1,368 records, and the full run is still to be made |
-| `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 3.3 minutes on the release 1.1 RTL |
+| `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release 1.0 RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1, and again on d770f74, whose RTL is the final release 1.1 RTL, in 5.7 minutes on three runs at once (17 CPU-minutes, 0.80 GB per run) |
+| `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release 1.0 RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 2 pieces of 10 (`COMMITS_FULL=20 COMMIT_PIECE=10 SHARDS=2`) passed on 5f3c502, 24 copies and 1,368 records, and the full run is still to be made |
+| `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 3.3 minutes on the frozen release 1.1 RTL (90a8bc1) |
 | `make synth` | full-size synthesis and timing of `rqc_top` | 4,871,454 cells on the final release 1.1 RTL (f796089), the layout estimate misses 360 MHz by 48.5 ps; 58.6 minutes on one thread of a shared machine, 17.7 GB at the peak. The first run, on 90a8bc1, missed by 60 ps (see `syn/README.rst`). Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
-| `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit whose RTL changed in release 1.1 passes: flux, the calibration bank, the timeline and results on 90a8bc1, in one call of 59 minutes and 2.5 GB at the peak on a shared machine; tone synthesis on 90a8bc1, whose tone sources are final, with its equivalence check run alone in 12 minutes and about 15.7 GB; the host port on f796089 in 4.8 minutes and 0.7 GB; the five units whose RTL did not change keep their release 1.0 runs (25 minutes and 4.2 GB); see `syn/README.rst` |
+| `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit whose RTL changed in release 1.1 passes: flux, the calibration bank, the timeline and results on 90a8bc1 (their sources have not changed since), in one call of 59 minutes and 2.5 GB at the peak on a shared machine; tone synthesis on 90a8bc1, whose tone sources are final, with its equivalence check run alone in 12 minutes and about 15.7 GB; the host port on f796089 in 4.8 minutes and 0.7 GB; the five units whose RTL did not change keep their release 1.0 runs (25 minutes and 4.2 GB); see `syn/README.rst` |
 | `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the final release 1.1 RTL (d770f74, 629,017 cells), the flux pulse through every tap and section of channel 0's filter (99 flux words changed by the filter, 164 cycles compared); 12.1 minutes in all and 11.0 GB at the peak, on a shared machine. They passed on 90a8bc1 before |
 | `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the final release 1.1 RTL (d770f74, 879,801 cells, 212 cycles of converter words compared with the model) in 13.4 minutes, 15.3 GB at the peak, on a shared machine; release 1.0: 739,792 cells, 11.5 minutes, 12.1 GB |
-| `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | both passed on the release netlist of 3,147,830 cells, in one simulation from unknown values (208 and about 11,800 cycles, every converter word, result and record of the Bell-state test against the model), in 7.3 minutes and 21.3 GB at the peak |
-| `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 and M33 proved on the release RTL in 8 minutes, and again on the frozen release 1.1 RTL (90a8bc1) in 15 minutes on a shared machine |
+| `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | both passed on the release 1.0 netlist of 3,147,830 cells, in one simulation from unknown values (208 and about 11,800 cycles, every converter word, result and record of the Bell-state test against the model), in 7.3 minutes and 21.3 GB at the peak |
+| `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 and M33 proved on the release 1.0 RTL in 8 minutes, and again on the frozen release 1.1 RTL (90a8bc1) in 15 minutes on a shared machine |
 
 ## Measured results
 
@@ -195,7 +197,7 @@ Longer runs stay outside CI:
 | Conditional pulse, last window sample to first DAC sample | 20 cycles | 20 cycles, both outcomes, both feedlines (19 is unresolved); the same on eight filtered flux channels | `make test-top_latency` |
 | Branch feedback, same measure | at most 48 cycles | on time at 48 for both outcomes; smallest lead on time 35 cycles (branch not taken), 37 (taken); on time at 48 for both outcomes to a flux pulse on a filtered channel | `make test-top_latency` |
 | Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
-| Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release RTL and again with filters on 90a8bc1 | `make test-top_random`, `make test-random-long SEEDS=200` |
+| Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release 1.0 RTL, and with filters on 90a8bc1 and on the final RTL (d770f74) | `make test-top_random`, `make test-random-long SEEDS=200` |
 | Random commits with no mixed version | none mixed | 8 commits in CI and all 2,000 in the long run on the release RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels | `make test-top_commit`, `make test-commit-full` |
 | Line and branch coverage, and the test plan's cover points | 90%, every cover point | on the frozen release 1.1 RTL (90a8bc1) seven runs stopped on the flux filter checker's decay property under Verilator and were left out of the merge; the other 29 of the 36 runs gave 99.6% of lines (513 of 515), 99.7% of branches (1,592 of 1,596) and 68 of 76 cover points, the eight flux filter points not found. That property is now left out of the Verilator builds (see Known issues), and `make test-verilator-flux_filter` then passes 10 of 10; the whole `make coverage` has not been run again since. Release 1.0: 100.0% of lines, 99.4% of branches, 68 of 68 cover points | `make coverage` |
 | Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 40 proof and cover tasks of `formal/` passed on the frozen release 1.1 RTL (90a8bc1), every clock gate among them, the flux filter's and the bank filter's gates and the commit proof's filter terms included; 26 minutes on one job slot of a shared machine | `make formal` |
@@ -217,7 +219,8 @@ reason.
 - `make gate-sim` has not been run on the release 1.1 RTL. The full-size
   netlist has grown from 3.1 to 4.9 million cells, its simulation held
   21.3 GB at release 1.0, and the reduced Bell-state netlist alone now
-  holds 15.3 GB, so it does not fit on a 24 GB machine. The reduced runs
+  holds 15.3 GB, so we do not expect it to fit on a 24 GB machine, and
+  it was not tried. The reduced runs
   (`make gate-sim-reduced`, `make gate-sim-bell`) pass on the final RTL.
 - The full-size synthesis of the release 1.1 RTL misses 360 MHz by 48.5 ps
   in the synthesis tool's estimate of the layout (`make synth`, 4,871,454
@@ -226,15 +229,16 @@ reason.
   failing path now runs from a register straight to a unit output: the
   timeline's unused `err_set[13]` copy of `SYNC_DONE` (-48.5 ps, which a
   tie-off would remove), its `lane_wake` (-36 ps) and queue ready (-35 ps)
-  outputs, and the tone synthesis read data, active tone frequencies and
-  readout record flags (-22 to -24 ps). Their receivers use them in the same
+  outputs, and the tone synthesis read data into the host port, the calibration
+  bank's active tone frequencies and the readout record flags (-21.7 to
+  -23.5 ps). Their receivers use them in the same
   cycle, so each needs its value worked out a cycle earlier at the source,
   or a register on the way would move a specified cycle. That was not done.
   The paths and the reason each stays are in `syn/README.rst`. The full design is not
   laid out. The units are laid out alone
   against port budgets, the largest at reduced size, so paths between units
   are timed by the estimate alone. The per-unit figures with ideal clocks
-  are in `syn/README.rst`.
+  in `syn/README.rst` are of release 1.0.
 - The unit layouts balance the clock tree to the clock gates' pins, which
   puts every register of a unit a few hundred picoseconds behind its ports,
   and hold repair then pads the paths from the ports (about 16,700 buffers in
@@ -281,10 +285,10 @@ reason.
   known after reset than the RTL.
 - The gate-level runs hold `test_mode` low. The pin is driven high only in
   the RTL test `make test-top_test_mode`.
-- The flux filter's section state has no saturation. The specification
-  bounds it below 2^32 units for every supported pole and input, a bound
-  checker asserts that bound in every test, and so no test can drive a
-  saturated state. The output clamp and its SAT bit are tested.
+- The flux filter's section state is sized to the specification's bound
+  of 2^32 units for every supported pole and input, so it needs no
+  saturation, and a bound checker asserts that bound in every test. No test
+  can therefore drive a saturated state. The output clamp and its SAT bit are tested.
 - The filter unit test does not compare the SAT bit during a core reset or
   in the four cycles from a load, where the bus holds the settled value. No
   directed test drives a settled value that clamps. The top-level tests
@@ -299,14 +303,17 @@ reason.
   bench's `host_access_and_resets` checks reads); `resets_in_mid_tail` and
   `host_access_and_resets` leave the cut check off; and the filter's input
   saturation is driven by one case only (`output_saturation`).
-- The gate proofs of the flux filter run at reduced size: the FIR part of
-  the input gate and the output gate at two taps, with one-bit taps and
-  three-bit coefficients, because at six and eight taps the induction did not
-  finish in several minutes. The concurrent twins of every filter gate run at
-  full size in the unit and top-level tests.
+- The gate proofs of the flux filter run at reduced size. Every task takes
+  one filter with one section, one-bit taps and three-bit coefficients, and
+  the FIR part of the input gate and the output gate run at two taps,
+  because at eight taps (six for the FIR part) their induction did not
+  finish in several minutes. The bank's filter register gates are proved on
+  two channels. The concurrent twins of every filter gate run at full size
+  in the unit and top-level tests.
 - A flux channel may read one envelope word that it does not use when a new
   pulse cuts the playing one, because the read for the cut pulse's next
-  cycle is issued before the cut is known. Removing it would need the pulse
+  cycle is issued before the cut is known. The word is discarded and the
+  flux output does not change, so it costs only the power of one read. Removing it would need the pulse
   a cycle earlier from the timeline.
 - The random commits wait for the written flux channels to settle before
   a COMMIT to a stopped or halted block, so the calibration bank's own
