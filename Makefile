@@ -311,8 +311,9 @@ rqc_top_KEEP := $(UNITS)
 # line.
 SYNTH_PARAMS ?=
 
-# The full design is built on one thread, which peaked at 10 GB. Two threads
-# had passed 13 GB before the run was stopped.
+# The full design is built on one thread, which peaked at 17.7 GB in 58.6
+# minutes on the release 1.1 RTL. An earlier run on two threads had passed
+# 13 GB when it was stopped.
 rqc_top_THREADS := 1
 
 PNR_UNITS ?= rqc_host_port rqc_calib_bank rqc_classical rqc_quantum_issue \
@@ -398,7 +399,8 @@ gate-sim:
 # (dv/tests/gate/test.mk) without kept units, so logic that drives only absent
 # tones is swept away. It then runs the reset check and the short pulse test
 # on that netlist, each in a simulation of its own, so that both start from
-# unknown values. They run one after the other because each holds about 8 GB.
+# unknown values. They run one after the other because the run on the release
+# 1.1 RTL peaked at 11.0 GB.
 GATE_REDUCED_DIR = $(BUILD)/gate/syn
 GATE_REDUCED_FILES = $(GATE_SIM_OPTIONS) $(GATE_REDUCED_DIR)/netlist.v $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS)
 gate_reduced_reset_TOP := rqc_top
