@@ -89,10 +89,11 @@ those tests can lose them.
 The release 1.1 RTL has no complete coverage run yet. On the frozen release
 1.1 RTL seven Verilator runs stopped on the flux filter checker's decay
 property and were left out of the merge, so the eight flux filter points of
-the plan's 76 were not found. That property is now left out of the
-Verilator builds, and ``make coverage`` has not been run again since. The
-README gives the figures of that run under Measured results and the property
-under Known issues.
+the plan's 76 were not found. The property fired there because Verilator
+returns the first copy's history for ``$past`` of a net declared in a
+generate loop. It now takes its history from the section state bus and is
+compiled into the Verilator builds again. No ``make coverage`` run has been
+recorded since. The README gives the figures of that run under Measured results.
 
 Host port
 ---------
