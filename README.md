@@ -199,9 +199,9 @@ Longer runs stay outside CI:
 | Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
 | Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release 1.0 RTL, and with filters on 90a8bc1 and on the final RTL (d770f74) | `make test-top_random`, `make test-random-long SEEDS=200` |
 | Random commits with no mixed version | none mixed | 8 commits in CI and all 2,000 in the long run on the release RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels | `make test-top_commit`, `make test-commit-full` |
-| Line and branch coverage, and the test plan's cover points | 90%, every cover point | on the frozen release 1.1 RTL (90a8bc1) seven runs stopped on the flux filter checker's decay property under Verilator and were left out of the merge; the other 29 of the 36 runs gave 99.6% of lines (513 of 515), 99.7% of branches (1,592 of 1,596) and 68 of 76 cover points, the eight flux filter points not found. That property is now left out of the Verilator builds (see Known issues), and `make test-verilator-flux_filter` then passes 10 of 10; the whole `make coverage` has not been run again since. Release 1.0: 100.0% of lines, 99.4% of branches, 68 of 68 cover points | `make coverage` |
-| Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 40 proof and cover tasks of `formal/` passed on the frozen release 1.1 RTL (90a8bc1), every clock gate among them, the flux filter's and the bank filter's gates and the commit proof's filter terms included; 26 minutes on one job slot of a shared machine | `make formal` |
-| Mutants killed | all, at most two waived | 39 of 42 rows killed on the frozen release 1.1 RTL (90a8bc1), each on the one test case its row names, which passes unmutated; the 12 rows drawn over the release 1.1 lines (M34 to M45) all killed; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` | `make mutants`, `make mutants-prove` |
+| Line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.6% of lines (513 of 515), 99.7% of branches (1,594 of 1,598) and 76 of 76 cover points, the eight flux filter points among them, with all 36 runs merged, in a CI run on the final release 1.1 RTL (5978bc8). Release 1.0: 100.0% of lines, 99.4% of branches, 68 of 68 cover points | `make coverage` |
+| Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 40 proof and cover tasks of `formal/` proved in a CI run on the final release 1.1 RTL (5978bc8), every clock gate among them, the flux filter's and the bank filter's gates and the commit proof's filter terms included; the whole target took 5 minutes 54 seconds on one job slot (e3f24ea, same RTL) | `make formal` |
+| Mutants killed | all, at most two waived | 39 of 42 rows killed in a CI run on the final release 1.1 RTL (5978bc8), each on the one test case its row names, which passes unmutated; the 13 rows drawn over the release 1.1 lines (M34 to M46) all killed, and M13 left the table when the register bus rewrite removed its line; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` on 90a8bc1, whose tone player is unchanged since | `make mutants`, `make mutants-prove` |
 | Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 48.5 ps on the final release 1.1 RTL, 4,871,454 cells (58.6 minutes, 17.7 GB, one thread), after a first run missed by 60 ps; met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all eleven runs pass, the largest units at reduced size: flux, the calibration bank, the timeline, results, tone synthesis and the host port on the release 1.1 RTL (worst setup slack 5.9 ps, tone synthesis at the slow corner, worst hold slack 12.4 ps), and the five unchanged units on the release 1.0 RTL, the event queue alone at its full depth of 32 among them; figures per unit in `syn/README.rst` | `make pnr` |
 | A top-level test on a synthesized netlist | one test passes | on the final release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (629,017 cells), from unknown values and against the model; the Bell-state test passes on the netlist of the top reduced to qubits 0 and 1 (879,801 cells); on the release 1.0 RTL it also passed, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
@@ -287,8 +287,10 @@ reason.
   the RTL test `make test-top_test_mode`.
 - The flux filter's section state is sized to the specification's bound
   of 2^32 units for every supported pole and input, so it needs no
-  saturation, and a bound checker asserts that bound in every test. No test
-  can therefore drive a saturated state. The output clamp and its SAT bit are tested.
+  saturation. No test can therefore drive a saturated state. The bound
+  checker in every test sees only the 33-bit state register, which can hold
+  one value outside the bound, so a state that wrapped would be caught by
+  the comparison with the model rather than by the checker. The output clamp and its SAT bit are tested.
 - The filter unit test does not compare the SAT bit during a core reset or
   in the four cycles from a load, where the bus holds the settled value. No
   directed test drives a settled value that clamps. The top-level tests
@@ -302,7 +304,9 @@ reason.
   envelope memory, so its host read check sees only zero data (the flux
   bench's `host_access_and_resets` checks reads); `resets_in_mid_tail` and
   `host_access_and_resets` leave the cut check off; and the filter's input
-  saturation is driven by one case only (`output_saturation`).
+  saturation is driven by one case only (`output_saturation`). No test
+  reads or writes the envelope memory while a filter settles, which the
+  specification allows.
 - The gate proofs of the flux filter run at reduced size. Every task takes
   one filter with one section, one-bit taps and three-bit coefficients, and
   the FIR part of the input gate and the output gate run at two taps,
