@@ -58,42 +58,38 @@ Current figures
 ~~~~~~~~~~~~~~~
 
 These figures come from a full run of ``bash .ci/run`` on a fresh clone of
-the release 1.0 RTL (commit 1aa75fe), whose ``make coverage`` merged all 31
-Verilator runs of the Makefile with every test case passing and the three
-exclusions of the list applied.
+the final release 1.1 RTL (commit 5978bc8), whose ``make coverage`` merged
+all 36 Verilator runs of the Makefile with every test case passing and the
+three exclusions of the list applied.
 
 .. list-table::
    :header-rows: 1
 
    * - Points
-     - Hit
+     - Release 1.1
+     - Release 1.0 (commit 1aa75fe)
    * - Lines (statement blocks)
+     - 513 of 515 (99.6%)
      - 472 of 472 (100.0%)
    * - Branches
+     - 1,594 of 1,598 (99.7%)
      - 1,436 of 1,445 (99.4%)
    * - Cover points of this plan
+     - 76 of 76
      - 68 of 68
 
-The nine branches missed are mostly the ``else`` of a gated register
-group's load, which a shut gate makes unreachable in simulation: the three
-shadow arrays of ``rqc_calib_regs.v`` (lines 116, 137, 158), the read data
-of ``rqc_calib_bank.v`` (123), ``rqc_regfile.v`` (25) and
-``rqc_window_merge.v`` (184). The other three are in the IQ sums
-(``rqc_iq_fold.v`` 49 and 50, ``rqc_iq_tone.v`` 212).
-Every cover point was hit. The checkers bind cover points by signal name,
-and ``make lint`` refuses a binding to a name that the unit does not have.
-The rarest cover points are hit once (``cp_calib_write_held`` and
-``cp_calib_write_at_copy_start``, each by one directed case), so a change to
-those tests can lose them.
-
-The release 1.1 RTL has no complete coverage run yet. On the frozen release
-1.1 RTL seven Verilator runs stopped on the flux filter checker's decay
-property and were left out of the merge, so the eight flux filter points of
-the plan's 76 were not found. The property fired there because Verilator
-returns the first copy's history for ``$past`` of a net declared in a
-generate loop. It now takes its history from the section state bus and is
-compiled into the Verilator builds again. No ``make coverage`` run has been
-recorded since. The README gives the figures of that run under Measured results.
+The two lines and one branch missed in ``rqc_flux_filter.v`` are the body of
+the width function, which runs only while the design is elaborated (lines 36
+and 42), and the ``else`` of the test for a tap beyond ``TAPS`` in the FIR
+loop (180), which no full-size filter reaches. The other three branches are
+in the IQ sums (``rqc_iq_fold.v`` 49 and 50, ``rqc_iq_tone.v`` 212). In
+release 1.0 most of the nine branches missed were the ``else`` of a gated
+register group's load, which a shut gate makes unreachable in simulation.
+Every cover point was hit, the eight flux filter points included. The
+checkers bind cover points by signal name, and ``make lint`` refuses a
+binding to a name that the unit does not have. The rarest cover point is hit
+once (``cp_calib_write_at_copy_start``, by one directed case), so a change to
+that test can lose it.
 
 Host port
 ---------
