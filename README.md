@@ -190,8 +190,8 @@ Longer runs stay outside CI:
 | Flux filter settle at the pole limit (time constant 2^15 samples) | within the specification's bound of 102,220 cycles | settled 95,549 cycles after the last changed word | `make test-flux_filter` |
 | Corrected step at the line's output, two modelled distortions per line (up to 5%, 20 ns to 2 us), coefficients from the model's routine | every sample within 0.1% of the step height | 0.0045% at worst (10.25% without the filter) | `make test-top_filter` |
 | Assignment error, 2,000 shots of 32-cycle windows | within binomial bounds of erfc | inside the 99.9% bounds on all 16 tones | `make test-readout` |
-| Idle activity, 20 us with empty queues after a program, every flux filter disabled | at most 3% of datapath flops clocked per cycle | 0.50% of 221,527 datapath flop bits (release 1.0: 0.61% of 176,999); 0.85% of all 478,880 flop bits, every other bit behind a closed gate, on the RTL of 3309d0e | `make test-top_power` (`idle_activity`), `make flop-domains` |
-| Idle activity, 20 us from the cycle the queues are empty, right after a flux step on every channel with every filter enabled (two distortions per line, up to 5% and 2 us) | at most 3% of datapath flops clocked per cycle | 1.86% of 221,527 datapath flop bits; 1.59% of all 478,880 flop bits; 8.44 flux lanes clocked per cycle while their filters settle, 365 datapath bits per settling lane cycle, each lane gated one cycle after its filter settles, on the RTL of 3309d0e | `make test-top_power` (`idle_activity_filters_settling`) |
+| Idle activity, 20 us with empty queues after a program, every flux filter disabled | at most 3% of datapath flops clocked per cycle | 0.50% of 221,527 datapath flop bits (release 1.0: 0.61% of 176,999); 0.85% of all 478,887 flop bits, every other bit behind a closed gate, on the final release 1.1 RTL with the flop table made from it | `make test-top_power` (`idle_activity`), `make flop-domains` |
+| Idle activity, 20 us from the cycle the queues are empty, right after a flux step on every channel with every filter enabled (two distortions per line, up to 5% and 2 us) | at most 3% of datapath flops clocked per cycle | 1.86% of 221,527 datapath flop bits, reported but not asserted, because how long the tails keep their lanes running depends on the lines; 1.59% of all 478,887 flop bits; 8.44 flux lanes clocked per cycle while their filters settle, 365 datapath bits per settling lane cycle, each lane gated one cycle after its filter settles, on the final release 1.1 RTL | `make test-top_power` (`idle_activity_filters_settling`) |
 | Lane cycles per pulse beyond the pulse, random single-qubit layers on all 16 qubits | at most 8 | 7.80 at worst, counted per cycle that starts pulses | `make test-top_power` |
 | Phase after wake, gated against GATE_FORCE | bit-identical | 11,379 cycles of DAC words identical, both equal to the model | `make test-top_power` |
 | Conditional pulse, last window sample to first DAC sample | 20 cycles | 20 cycles, both outcomes, both feedlines (19 is unresolved); the same on eight filtered flux channels | `make test-top_latency` |
@@ -319,6 +319,11 @@ reason.
   cycle is issued before the cut is known. The word is discarded and the
   flux output does not change, so it costs only the power of one read. Removing it would need the pulse
   a cycle earlier from the timeline.
+- The flop table of the idle-activity test (`dv/tests/cases/flop_domains.csv`)
+  is made from the RTL by `make flop-domains` outside CI, and the test does
+  not check it against the design, so a table left stale after an RTL change
+  miscounts without failing. It was made again from the final release 1.1
+  RTL, where the host port's register bus had gained 7 free-running bits.
 - The random commits wait for the written flux channels to settle before
   a COMMIT to a stopped or halted block, so the calibration bank's own
   settle wait is exercised there only at shot boundaries. The directed
