@@ -172,7 +172,7 @@ Longer runs stay outside CI:
 | --- | --- | --- |
 | `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release 1.0 RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1, and again on d770f74, whose RTL is the final release 1.1 RTL, in 5.7 minutes on three runs at once (17 CPU-minutes, 0.80 GB per run) |
 | `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release 1.0 RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 2 pieces of 10 (`COMMITS_FULL=20 COMMIT_PIECE=10 SHARDS=2`) passed on 5f3c502, 24 copies and 1,368 records, and the full run is still to be made |
-| `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 3.3 minutes on the frozen release 1.1 RTL (90a8bc1) |
+| `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 2.2 minutes and 2.2 GB on the final release 1.1 RTL (5978bc8) |
 | `make synth` | full-size synthesis and timing of `rqc_top` | 4,871,454 cells on the final release 1.1 RTL (f796089), the layout estimate misses 360 MHz by 48.5 ps; 58.6 minutes on one thread of a shared machine, 17.7 GB at the peak. The first run, on 90a8bc1, missed by 60 ps (see `syn/README.rst`). Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
 | `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit whose RTL changed in release 1.1 passes: flux, the calibration bank, the timeline and results on 90a8bc1 (their sources have not changed since), in one call of 59 minutes and 2.5 GB at the peak on a shared machine; tone synthesis on 90a8bc1, whose tone sources are final, with its equivalence check run alone in 12 minutes and about 15.7 GB; the host port on f796089 in 4.8 minutes and 0.7 GB; the five units whose RTL did not change keep their release 1.0 runs (25 minutes and 4.2 GB); see `syn/README.rst` |
 | `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the final release 1.1 RTL (d770f74, 629,017 cells), the flux pulse through every tap and section of channel 0's filter (99 flux words changed by the filter, 164 cycles compared); 12.1 minutes in all and 11.0 GB at the peak, on a shared machine. They passed on 90a8bc1 before |
