@@ -166,6 +166,13 @@ decided. `make mutants` applies each one-line fault of
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the one test case
 named in its row; it fails if a fault survives without a written reason.
 
+On the final release 1.1 RTL (5978bc8), `bash .ci/run` on a clean clone with
+an empty HOME passed (430 test cases passed and 0 failed) in 23.8 minutes
+pinned to six cores (131 CPU-minutes)
+and in 64.1 minutes pinned to two cores (126 CPU-minutes), with the two runs
+side by side on one eight-core machine. CI must take under 30 minutes on
+eight cores and under 90 on two.
+
 Longer runs stay outside CI:
 
 | Target | What it runs | Last run |
@@ -328,9 +335,3 @@ reason.
   a COMMIT to a stopped or halted block, so the calibration bank's own
   settle wait is exercised there only at shot boundaries. The directed
   top-level tests cover the wait on a stopped block.
-- CI time: `bash .ci/run` on a clean clone with an empty HOME passed in 21
-  minutes on eight cores with nothing else running (116 CPU-minutes), and in
-  58 minutes pinned to two cores with two job slots (115 CPU-minutes), under
-  the limits of 30 and 90. The
-  tail of the eight-core run is one long test under coverage and the results
-  gate proof, so more cores do not shorten it much.
