@@ -178,7 +178,7 @@ Longer runs stay outside CI:
 | Target | What it runs | Last run |
 | --- | --- | --- |
 | `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release 1.0 RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1, and again on d770f74, whose RTL is the final release 1.1 RTL, in 5.7 minutes on three runs at once (17 CPU-minutes, 0.80 GB per run) |
-| `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release 1.0 RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 2 pieces of 10 (`COMMITS_FULL=20 COMMIT_PIECE=10 SHARDS=2`) passed on 5f3c502, 24 copies and 1,368 records, and the full run is still to be made |
+| `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release 1.0 RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 40 of 40 pieces passed on the final release 1.1 RTL (5978bc8): 2,090 commit copies (903 at a shot boundary of a running program, 319 asked for again during a copy, 188 after STOP, 281 after HALT), 1,509 versions that wrote filter registers, 807 of them asked for while a written channel was still settling, no copy taking a channel whose tail still ran, 509 runs, 98,698 records and 493,546 pulses, every DAC word and record equal to the model, no mixed version; 52.6 minutes on five runs at once (247 CPU-minutes, 0.86 GB per run) |
 | `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 2.2 minutes and 2.2 GB on the final release 1.1 RTL (5978bc8) |
 | `make synth` | full-size synthesis and timing of `rqc_top` | 4,871,454 cells on the final release 1.1 RTL (f796089), the layout estimate misses 360 MHz by 48.5 ps; 58.6 minutes on one thread of a shared machine, 17.7 GB at the peak. The first run, on 90a8bc1, missed by 60 ps (see `syn/README.rst`). Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
 | `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit whose RTL changed in release 1.1 passes: flux, the calibration bank, the timeline and results on 90a8bc1 (their sources have not changed since), in one call of 59 minutes and 2.5 GB at the peak on a shared machine; tone synthesis on 90a8bc1, whose tone sources are final, with its equivalence check run alone in 12 minutes and about 15.7 GB; the host port on f796089 in 4.8 minutes and 0.7 GB; the five units whose RTL did not change keep their release 1.0 runs (25 minutes and 4.2 GB); see `syn/README.rst` |
@@ -205,7 +205,7 @@ Longer runs stay outside CI:
 | Branch feedback, same measure | at most 48 cycles | on time at 48 for both outcomes; smallest lead on time 35 cycles (branch not taken), 37 (taken); on time at 48 for both outcomes to a flux pulse on a filtered channel | `make test-top_latency` |
 | Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
 | Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release 1.0 RTL, and with filters on 90a8bc1 and on the final RTL (d770f74) | `make test-top_random`, `make test-random-long SEEDS=200` |
-| Random commits with no mixed version | none mixed | 8 commits in CI and all 2,000 in the long run on the release RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels | `make test-top_commit`, `make test-commit-full` |
+| Random commits with no mixed version | none mixed | 8 commits in CI, and all 2,000 in the long run on the release 1.0 RTL and again with flux pulses and filter writes on the final release 1.1 RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels | `make test-top_commit`, `make test-commit-full` |
 | Line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.6% of lines (513 of 515), 99.7% of branches (1,594 of 1,598) and 76 of 76 cover points, the eight flux filter points among them, with all 36 runs merged, in a CI run on the final release 1.1 RTL (5978bc8). Release 1.0: 100.0% of lines, 99.4% of branches, 68 of 68 cover points | `make coverage` |
 | Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 40 proof and cover tasks of `formal/` proved in a CI run on the final release 1.1 RTL (5978bc8), every clock gate among them, the flux filter's and the bank filter's gates and the commit proof's filter terms included; the whole target took 5 minutes 54 seconds on one job slot (e3f24ea, same RTL) | `make formal` |
 | Mutants killed | all, at most two waived | 39 of 42 rows killed in a CI run on the final release 1.1 RTL (5978bc8), each on the one test case its row names, which passes unmutated; the 13 rows drawn over the release 1.1 lines (M34 to M46) all killed, and M13 left the table when the register bus rewrite removed its line; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` on 90a8bc1, whose tone player is unchanged since | `make mutants`, `make mutants-prove` |
