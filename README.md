@@ -170,8 +170,10 @@ On the final release 1.1 RTL (5978bc8), `bash .ci/run` on a clean clone with
 an empty HOME passed (430 test cases passed and 0 failed) in 23.8 minutes
 pinned to six cores (131 CPU-minutes)
 and in 64.1 minutes pinned to two cores (126 CPU-minutes), with the two runs
-side by side on one eight-core machine. CI must take under 30 minutes on
-eight cores and under 90 on two.
+side by side on one eight-core machine. On the final tree, whose later
+commits change only documents and the regenerated flop table, it passed
+again in 21.6 minutes on all eight cores with nothing else running. CI must
+take under 30 minutes on eight cores and under 90 on two.
 
 Longer runs stay outside CI:
 
