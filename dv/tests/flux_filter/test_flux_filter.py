@@ -575,5 +575,8 @@ async def test_mode_open(dut):
     async with started(dut, 1, test_mode=1) as bench:
         await random_body(bench)
         gated = RANDOM_WORDS.get("gated")
-        if gated is not None and gated != bench.words:
+        if gated is None:
+            dut._log.warning("random_coefficients_and_pulses did not run first, so the words are not compared "
+                             "with a run with test_mode low")
+        elif gated != bench.words:
             bench.error("words differ from the run with test_mode low")
