@@ -464,8 +464,10 @@ tool-versions:
 # Each task of formal/NAME.sby runs as a job of its own, so that it holds a
 # job slot of its own, and a file without tasks runs whole. sby exits non-zero
 # unless the task proves or reaches every cover, so a failed, undecided or
-# timed-out proof fails the target. The depth-262 cover of the commit proof
-# takes longest and starts first.
+# timed-out proof fails the target. Every task gets a work folder of its own,
+# which also holds its status database, because tasks of one file that shared
+# a prefix also shared that database and one crashed opening it. The depth-262
+# cover of the commit proof takes longest and starts first.
 FORMAL_PROOFS := $(patsubst formal/%.sby,%,$(sort $(wildcard formal/*.sby)))
 formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' formal/$(1).sby)
 FORMAL_RUNS := $(foreach proof,$(FORMAL_PROOFS),$(or $(addprefix $(proof).,$(call formal_tasks,$(proof))),$(proof)))
@@ -483,7 +485,7 @@ $(BUILD)/formal/%.ok: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "formal $*"
-	@sby -f --prefix $(BUILD)/formal/$(basename $*) formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) \
+	@sby -f -d $(BUILD)/formal/$*.work formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) \
 	  > $(BUILD)/formal/$*.log 2>&1 \
 	  || { grep -E 'summary: (engine|  |unreached)|DONE|ERROR' $(BUILD)/formal/$*.log; exit 1; }
 	@grep -h 'DONE' $(BUILD)/formal/$*.log
