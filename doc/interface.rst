@@ -721,7 +721,8 @@ An operation word inside a bundle is not decoded by its major opcode:
    * - [5]
      - Condition on each tone's own qubit (ignores [3:0])
    * - [4]
-     - Polarity: play if the result bit equals this bit
+     - Polarity: play if the qubit's state is in the opcode's state set
+       (1) or is not in it (0)
    * - [3:0]
      - Condition qubit
 
@@ -743,9 +744,11 @@ four. Any other address halts the core with cause 3 and the store is not done.
 FMR waits in two steps. It first waits until issue has expanded every
 operation handed to it before the FMR. It then waits until the qubit's
 completed-measurement count equals its issued-measurement count. Then ``rd``
-is the qubit's result register: [0] bit, [1] late flag, [2] gap flag,
-[15:8] sequence number. A qubit with no issued measurement returns its
-register at once (zero after reset).
+is the qubit's result register: [0] bit (state 1), [1] late flag, [2] gap
+flag, [3] leaked (state 2), [15:8] sequence number. A qubit read out in
+two-state mode never has bit 3 set, so a program written for two-state
+readout reads what it always read. A qubit with no issued measurement returns
+its register at once (zero after reset).
 
 Quantum operations
 ------------------
@@ -793,8 +796,10 @@ dropped whole and ERR.DUP_QUBIT is set with the first shared qubit.
 
 A condition names a qubit (or each tone's own qubit, which is qubit ``4l+t``
 for XY tone ``t`` of line ``l``, ``8l+t`` on readout lines and ``c`` on flux
-channel ``c``), a polarity, and the expected sequence number, which is the
-qubit's issued-measurement count (modulo 256) when the event is written.
+channel ``c``), a polarity, a state set, and the expected sequence number,
+which is the qubit's issued-measurement count (modulo 256) when the event is
+written. The state set is the COND_SET field of the operation's opcode-table
+entry, so every event of one operation carries the same set.
 
 Opcode table entry
 ~~~~~~~~~~~~~~~~~~
@@ -823,6 +828,10 @@ endian).
    * - [4]
      - ACQ_EN
      - Acquisition window (a measurement)
+   * - [6:5]
+     - COND_SET
+     - State set of the operation's condition: 0 gives {1}, 1 gives {2},
+       2 gives {1, 2}. The value 3 is reserved and gives {1}
    * - [31:16]
      - XY_PHASE
      - Frame increment in units of 2^-16 turn
@@ -863,8 +872,9 @@ event can carry.
      - Type: 0 pulse, 1 phase update, 2 window, 3 shot marker
    * - [77:70]
      - Tone mask
-   * - [69], [68], [67], [66:63], [62:55]
-     - Condition: enable, own qubit, polarity, qubit, expected sequence
+   * - [69], [68], [67], [66:63], [62:55], [52:51]
+     - Condition: enable, own qubit, polarity, qubit, expected sequence,
+       state set (COND_SET)
    * - [10:0], [22:11], [38:23], [50:39]
      - Pulse: envelope start, length, amplitude, flat top
    * - [15:0]
@@ -942,7 +952,10 @@ of the older windows of its tones that are still in the arm stage in cycle
 ``R``. A window that leaves after ``C - 10`` is always late or muted by the
 window gap, so it never runs. There each condition is decided: the event passes if it is not
 conditional, or if the named qubit's result register holds the expected
-sequence number and its bit equals the polarity. If the result register does
+sequence number and the qubit's state is in the event's state set when the
+polarity is 1, or is not in it when the polarity is 0. With the set {1} of
+COND_SET 0 this is the rule of two-state readout, in which the event passes
+when the result bit equals the polarity. If the result register does
 not yet hold the expected sequence number the event is muted as unresolved,
 counted and reported. A conditional pulse that depends on a window whose last
 sample is in ADC cycle ``W`` therefore plays if its cycle ``C`` is at least
@@ -1199,11 +1212,14 @@ the window's samples in that cycle are summed and the sum, shifted right
 arithmetically by 9, is added to the 32-bit accumulators ``(I, Q)``, which
 start at zero.
 
-At the end the discriminator forms ``R = (I cos - Q sin) >>> 15`` with the
-tone's active rotation ``cos`` and ``sin`` (signed 16-bit) and the bit is
-``R > thr`` with the tone's signed 32-bit threshold. The result register of
-qubit ``q`` takes the bit, the late and gap flags and the incremented sequence
-number.
+At the end the discriminator classifies ``(I, Q)`` into a state, 0 or 1 in
+two-state mode and 0, 1 or 2 in three-state mode (see Three-state
+discrimination below). In two-state mode, the reset mode, it forms
+``R = (I cos - Q sin) >>> 15`` with the tone's active rotation ``cos`` and
+``sin`` (signed 16-bit), and the state is 1 when ``R > thr`` with the tone's
+signed 32-bit threshold, and 0 otherwise. The result bit is state 1. The
+result register of qubit ``q`` takes the state, the late and gap flags and
+the incremented sequence number.
 
 Weights are kept in one single-port bank per tone, so windows on a tone must
 not overlap. A window at time ``T`` is muted by the window gap on tone ``t``
@@ -1217,9 +1233,10 @@ the earlier windows. For example, after a 4,096-sample window at ``T``, a
 ``T + 4,100``, while one at ``T + 4,112`` runs.
 
 A window runs only if it is neither late nor muted by the gap. Its result is
-seen in the result register from cycle ``W + 10``. A muted window (late, gap
-or both) takes no samples and completes with ``I = Q = 0``, bit 0 and its
-flags set. It is seen in the result register from cycle
+seen in the result register from cycle ``W + 10``, in either mode. A muted
+window (late, gap or both) takes no samples and completes with ``I = Q = 0``,
+state 0 and its flags set, whatever the discriminator would make of
+``(0, 0)``. It is seen in the result register from cycle
 
 ``max(W + 10, L + 5, P + 1)``,
 
@@ -1241,6 +1258,58 @@ waiting on one tone, which takes five or more gap-muted or late windows
 queued inside the span of one earlier window of that tone, gets undefined
 results.
 
+Three-state discrimination
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A transmon that leaks to its second excited state reads out at a third point
+of the IQ plane. Each readout tone therefore has a mode bit (DISC_MODE) and,
+beside the line of DISC, a second line (DISC2). With the first line
+``(cos1, sin1, thr1)`` from DISC and the second ``(cos2, sin2, thr2)`` from
+DISC2, the discriminator forms
+
+``E1 = ((I cos1 - Q sin1) >>> 15) - thr1``,
+``E2 = ((I cos2 - Q sin2) >>> 15) - thr2``,
+``E3 = E1 + E2``.
+
+Every product and difference is taken in full width (the products are 48-bit,
+``E1`` and ``E2`` 35-bit and ``E3`` 36-bit signed), and the two arithmetic
+shifts are the only steps that drop bits, so the classification is exact. In
+three-state mode the state is
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Condition
+   * - 1
+     - ``E1 > 0`` and ``E2 <= 0``
+   * - 2
+     - ``E2 > 0`` and ``E3 > 0``
+   * - 0
+     - otherwise
+
+These are the regions of the largest of three linear scores: ``E1`` is score
+1 less score 0, ``E2`` is score 2 less score 1 and ``E3`` score 2 less score
+0. So every ``(I, Q)`` gets exactly one state whatever the registers hold,
+and a point on a boundary goes to the lower state. In two-state mode the state
+is 1 when ``E1 > 0`` and 0 otherwise, which is the rule above, and DISC2 is
+not used. The lines need not have unit norm: only the signs of ``E1``, ``E2``
+and ``E3`` matter, so a line may be scaled to use the full 16-bit range of the
+weights, as long as both lines of a tone share one scale when ``E3`` is to
+compare scores 2 and 0. Note that ``E3`` is the sum of the two lines after each
+line's own shift, which can differ by one from a shift of the summed
+products. For example, with ``cos1 = 1``, ``sin1 = 0``, ``cos2 = 0``,
+``sin2 = -1``, both thresholds 0 and ``(I, Q) = (-1, 32,769)``, ``E1 = -1``
+and ``E2 = 1``, so ``E3 = 0``, a tie, and the state is 0, where the shifted
+sum of the products would give 1 and state 2.
+
+A window on a three-state tone is seen in its result register from the same
+cycle as in two-state mode, so the conditional and branch figures of the
+Timeline section hold for it. A muted window reports state 0. The mode and
+the second line are calibration registers with shadow and active copies, so
+they change only at a commit, and a window always runs with one version of
+both.
+
 Results, records and credits
 ----------------------------
 
@@ -1256,8 +1325,8 @@ The results window holds:
    * - 0x000 + 8q
      - RESULT[q]
      - RO
-     - [0] bit, [1] late, [2] gap, [15:8] sequence number of qubit ``q``.
-       Reset by either reset
+     - [0] bit (state 1), [1] late, [2] gap, [3] leaked (state 2), [15:8]
+       sequence number of qubit ``q``. Reset by either reset
    * - 0x100
      - RECORD_LO
      - RO
@@ -1300,9 +1369,11 @@ A record is written for every window, one per window per feedline.
      - Late, gap
    * - [82]
      - Feedline
+   * - [95:88]
+     - Leaked bits, bit ``88 + t`` set when tone ``t`` reports state 2
    * - [126:96]
      - Shot index: the feedline shot the window belongs to by line order (see
-       Shot bits), also when the window reports before the marker that closes
+       Shot states), also when the window reports before the marker that closes
        the shot before it
    * - [127]
      - Valid (set in every record)
@@ -1310,7 +1381,8 @@ A record is written for every window, one per window per feedline.
 A window's record is built in the cycle in which its record tone reports. The
 record tone is the lowest tone of the mask on which the window runs, or the
 lowest tone of the mask if the window is muted on all of them. The record
-holds the bit of every tone of the mask, which is 0 for a muted tone, and its
+holds the result bit and the leaked bit of every tone of the mask, both 0 for
+a muted tone, and its
 late and gap flags are set when the window is late or muted by the gap on any
 of its tones. Records go into the FIFO in the order they are built, and those
 built in one cycle go in ascending order of feedline and then of record tone.
@@ -1332,30 +1404,32 @@ FIFO's free entries, and records of windows cancelled by the reset are never
 written. A record reaches the FIFO two cycles after its record tone reports at the
 earliest, one record a cycle, and records that have not reached it when the
 core reset starts are not written either. Records already in the FIFO stay,
-including those of shots that the reset drops (see Shot bits). Their shot
+including those of shots that the reset drops (see Shot states). Their shot
 index is at least the SHOT_COUNT read after the reset, and they come before
 every record written after it.
 
 Accumulation
 ------------
 
-Results also keep statistics over whole shots: per-qubit excited counts, a
-histogram of 1,024 bins over up to ten chosen qubits, and per-tone sums of the
+Results also keep statistics over whole shots: per-qubit excited and leaked
+counts, a histogram of 1,024 bins over up to ten chosen qubits (or 729 bins
+over up to six in ternary mode), and per-tone sums of the
 window I and Q values with the number of windows summed. The host reads them as
 a snapshot. A snapshot holds the shots from the previous snapshot's boundary up
 to its own boundary, so consecutive snapshots cover consecutive shots with none
 lost or repeated, and the host adds them up for totals. Counting goes on while
 the host reads a snapshot.
 
-Shot bits
-~~~~~~~~~
+Shot states
+~~~~~~~~~~~
 
 Shots are numbered from zero after ``rst_n`` in the order they close, so shot
 ``s`` is the one that makes ``SHOT_COUNT`` step from ``s`` to ``s + 1``. A
 window belongs to one shot of its feedline, the one that line order gives: a
 window queued before a marker on its acquisition queue belongs to the shot that
 marker closes, and a window queued after it to a later shot. The record's shot
-index, the shot bits, the excited counts, the histogram and the IQ sums all
+index, the shot states, the excited and leaked counts, the histogram and the
+IQ sums all
 use that shot, whatever the order in which windows and markers report. A
 marker passes no earlier than the cycle in which the last window queued before
 it reports, so a window can report in the cycle of the marker that closes its
@@ -1369,26 +1443,38 @@ window of shot ``s + 2`` must not report while a 4,096-sample window of shot
 ``s`` still holds back marker ``s``. The shot such a window counts in is
 undefined.
 
-Each feedline keeps, per tone, the bit of the last window of that tone in the
-shot, or 0 if there is none. When the marker passes, these eight bits are the
-feedline's bits of the shot. When a shot closes, bit ``q`` of its 16 bits is
-the bit of qubit ``q`` (feedline ``q/8``, tone ``q%8``). Then the excited count
-of every qubit whose bit is 1 steps, and the histogram bin chosen by HIST_CFG
-steps.
+Each feedline keeps, per tone, the state of the last window of that tone in
+the shot, or 0 if there is none. When the marker passes, these eight states
+are the feedline's states of the shot. When a shot closes, state ``q`` of its
+16 states is the state of qubit ``q`` (feedline ``q/8``, tone ``q%8``), and
+its shot bit is 1 when that state is 1. Then the excited count of every qubit
+whose state is 1 steps, the leaked count of every qubit whose state is 2
+steps, and the histogram bin chosen by HIST_CFG steps.
 
-For example, if tone 2 of feedline 0 reports bit 1, then bit 0 in the cycle of
-the feedline's marker, and again bit 1 in the next cycle, the shot that marker
-closes has bit 0 for qubit 2, and the third window counts in the next shot.
-If instead the third window was queued after the marker but reported before
-it, the closing shot still has bit 0 and the next shot bit 1.
+For example, if tone 2 of feedline 0 reports state 1, then state 0 in the
+cycle of the feedline's marker, and again state 1 in the next cycle, the shot
+that marker closes has state 0 for qubit 2, and the third window counts in
+the next shot. If instead the third window was queued after the marker but
+reported before it, the closing shot still has state 0 and the next shot
+state 1.
 
-Bit ``k`` of the bin number is the shot bit of qubit ``SEL[k]`` for ``k`` below
-``COUNT``, and 0 otherwise. A COUNT above 10 acts as 10. For example, with
-``SEL[0] = 3``, ``SEL[1] = 9`` and ``COUNT = 2``, a shot with qubit 3 excited
-and qubit 9 not counts in bin 1, and a shot with both excited counts in bin 3.
-A HIST_CFG write applies to the shots counted after it (a shot counted while
-the write is made may use either value) and clears nothing, so the host
-normally writes HIST_CFG and then CLEAR.
+In binary mode (HIST_CFG.TERNARY clear) bit ``k`` of the bin number is the
+shot bit of qubit ``SEL[k]`` for ``k`` below ``COUNT``, and 0 otherwise. A
+COUNT above 10 acts as 10. For example, with ``SEL[0] = 3``, ``SEL[1] = 9``
+and ``COUNT = 2``, a shot with qubit 3 excited and qubit 9 not counts in bin
+1, and a shot with both excited counts in bin 3. A leaked qubit has shot bit 0
+there. In ternary mode the bin number is the sum over ``k`` below ``COUNT`` of
+the state of qubit ``SEL[k]`` times ``3^k``, and a COUNT above 6 acts as 6, so
+no bin past 728 is ever counted. With the same SEL and COUNT in ternary mode,
+qubit 3 in state 2 and qubit 9 in state 1 count in bin 5, and both in state 2
+in bin 8.
+
+The mode, SEL and COUNT are taken together once per shot, when the shot starts
+to be counted, so a shot never mixes two settings. A HIST_CFG write applies
+whole to the shots that start to be counted after its write cycle (a shot that
+starts in that cycle uses the old or the new setting, whole) and clears
+nothing, so the host normally writes HIST_CFG and then CLEAR. A mode change
+does not move counts between bins.
 
 IQ sums
 ~~~~~~~
@@ -1431,17 +1517,17 @@ Writing CLEAR does the same, but the shots up to the boundary are discarded
 and READY stays clear, while END still reads the boundary. TAKE and CLEAR in
 one write act as CLEAR. A write of TAKE or CLEAR while BUSY is set is ignored.
 END reads zero while BUSY is set and otherwise the boundary of the last
-request. The other snapshot words (SNAP_SHOTS, EXCITED, the IQ words and the
-histogram window) read zero while READY is clear.
+request. The other snapshot words (SNAP_SHOTS, EXCITED, LEAKED, the IQ words
+and the histogram window) read zero while READY is clear.
 
 Counting takes one shot a cycle, and at worst one in two cycles when
 consecutive shots fall into different bins with the same bin bit 0. A feedline
-holds the bits of up to 16 shots that it has closed but that are not counted
+holds the states of up to 16 shots that it has closed but that are not counted
 yet, because the other feedline has not closed them or counting is behind. A
 shot whose marker passes while its feedline already holds 16, or while an
 earlier shot of that feedline is lost and not yet counted, is lost. A lost shot
-closes as usual and counts in LOST, but not in the excited counts, the
-histogram or the IQ sums. In every snapshot
+closes as usual and counts in LOST, but not in the excited or leaked counts,
+the histogram or the IQ sums. In every snapshot
 ``COUNTED + LOST`` is END less the previous boundary.
 
 All counts, bins, COUNTED, LOST and END are 32 bits and wrap modulo 2^32, and
@@ -1453,8 +1539,9 @@ meanwhile wait and are counted afterwards, within the 16-shot limit above. A
 core reset keeps the statistics, the snapshot, HIST_CFG and a snapshot in
 progress with its boundary. It drops each feedline's open shot, windows that
 reported ahead for the shot after it, and the shots that only one feedline has
-closed, as for SHOT_COUNT. A dropped shot counts nowhere: not in the shot bits,
-the excited counts, the histogram, COUNTED or LOST, or the IQ sums. Its shot
+closed, as for SHOT_COUNT. A dropped shot counts nowhere: not in the shot
+states, the excited or leaked counts, the histogram, COUNTED or LOST, or the
+IQ sums. Its shot
 number is used again by the shot that closes next, which is counted as usual.
 For example, if feedline 0 has passed marker 7 and feedline 1 has not, a core
 reset drops shot 7, and a snapshot with boundary 8 taken after the program
@@ -1474,7 +1561,7 @@ and none of their windows is in a later snapshot.
      - HIST_CFG
      - RW
      - [39:0] SEL, ten qubit numbers, ``SEL[k]`` at ``[4k+3:4k]``,
-       [43:40] COUNT
+       [43:40] COUNT, [48] TERNARY
    * - 0x128
      - SNAPSHOT
      - RW
@@ -1487,7 +1574,11 @@ and none of their windows is in a later snapshot.
    * - 0x200 + 8q
      - EXCITED[q]
      - RO
-     - [31:0] shots with qubit ``q`` excited
+     - [31:0] shots with qubit ``q`` in state 1
+   * - 0x300 + 8q
+     - LEAKED[q]
+     - RO
+     - [31:0] shots with qubit ``q`` in state 2
    * - 0x400 + 0x20q
      - IQ_I[q]
      - RO
@@ -1628,9 +1719,18 @@ layout).
      - FILTER_SETTLING
      - [15:0] channels whose filter was not settled in the cycle before the
        read is served (read only, shadow window only)
+   * - 0x610
+     - DISC_MODE
+     - [15:0] three-state mode, bit ``q`` for readout tone ``q`` (0 is
+       two-state)
+   * - 0x680 + 8q
+     - DISC2[q]
+     - Second line of readout tone ``q``: [15:0] cos2, [31:16] sin2 (signed),
+       [63:32] threshold thr2 (signed)
 
 All calibration registers and FILTER_DIRTY reset to zero on ``rst_n`` and
-keep their values through a core reset. Offset 0x238 + 0x40 c is reserved.
+keep their values through a core reset, so every readout tone leaves
+``rst_n`` in two-state mode. Offset 0x238 + 0x40 c is reserved.
 The active window reads the registered pole and gain, not the derived
 coefficients.
 

@@ -52,6 +52,7 @@
 `define RQC_EV_COND_POL       67
 `define RQC_EV_COND_QUBIT     66:63
 `define RQC_EV_COND_SEQ       62:55
+`define RQC_EV_COND_SET       52:51
 // pulse
 `define RQC_EV_ENV_START      10:0
 `define RQC_EV_ENV_LEN        22:11
@@ -76,6 +77,10 @@
 `define RQC_OP_FLUX_EN        2
 `define RQC_OP_RO_EN          3
 `define RQC_OP_ACQ_EN         4
+`define RQC_OP_COND_SET       6:5
+`define RQC_OP_COND_SET_1     2'd0
+`define RQC_OP_COND_SET_2     2'd1
+`define RQC_OP_COND_SET_12    2'd2
 `define RQC_OP_XY_PHASE       31:16
 `define RQC_OP_XY_START       42:32
 `define RQC_OP_XY_LEN         59:48
@@ -254,12 +259,15 @@
 `define RQC_RES_HIST_CFG      12'h120
 `define RQC_RES_SNAPSHOT      12'h128
 `define RQC_RES_EXCITED       12'h200
+`define RQC_RES_LEAKED        12'h300
 `define RQC_RES_IQ_SUM        12'h400
 
-// Result register fields (per qubit)
+// Result register fields (per qubit); the state of a window is 0, 1 or 2
+`define RQC_STATE_W           2
 `define RQC_RR_BIT            0
 `define RQC_RR_LATE           1
 `define RQC_RR_GAP            2
+`define RQC_RR_LEAKED         3
 `define RQC_RR_SEQ            15:8
 
 // Record fields (128 bits)
@@ -271,6 +279,7 @@
 `define RQC_REC_LATE          80
 `define RQC_REC_GAP           81
 `define RQC_REC_LINE          82
+`define RQC_REC_LEAKED        95:88
 `define RQC_REC_SHOT          126:96
 `define RQC_REC_VALID         127
 
@@ -340,6 +349,12 @@
 `define RQC_CAL_SECTION_STRIDE 11'h008
 `define RQC_CAL_FILTER_DIRTY  11'h600
 `define RQC_CAL_FILTER_SETTLING 11'h608
+`define RQC_CAL_DISC_MODE     11'h610
+`define RQC_CAL_DISC2         11'h680
+`define RQC_CAL_DISC_MODE_BITS 15:0
+`define RQC_CAL_DISC2_COS     15:0
+`define RQC_CAL_DISC2_SIN     31:16
+`define RQC_CAL_DISC2_THR     63:32
 `define RQC_CAL_FILTER_EN     0
 `define RQC_CAL_SECTION_POLE  23:0
 `define RQC_CAL_SECTION_GAIN  47:32
@@ -451,6 +466,7 @@
 `define RQC_RES_RECORD_DROPS  12'h138
 `define RQC_RES_DROPS_W       32
 `define RQC_RES_EXCITED_STRIDE 12'h008
+`define RQC_RES_LEAKED_STRIDE 12'h008
 `define RQC_RES_IQ_STRIDE     12'h020
 `define RQC_RES_IQ_I          12'h000
 `define RQC_RES_IQ_Q          12'h008
@@ -459,6 +475,7 @@
 // HIST_CFG: ten 4-bit qubit numbers, bin bit k from [4k+3:4k], and the count
 `define RQC_RES_HIST_SEL      39:0
 `define RQC_RES_HIST_COUNT    43:40
+`define RQC_RES_HIST_TERNARY  48
 
 // SNAPSHOT: TAKE and CLEAR are written, READY, BUSY and END are read
 `define RQC_RES_SNAP_TAKE     0
@@ -471,6 +488,7 @@
 `define RQC_RES_SNAP_COUNTED  31:0
 `define RQC_RES_SNAP_LOST     63:32
 `define RQC_RES_EXCITED_COUNT 31:0
+`define RQC_RES_LEAKED_COUNT  31:0
 `define RQC_RES_IQ_WINDOWS_COUNT 31:0
 
 // Sizes and widths
@@ -478,6 +496,8 @@
 `define RQC_HIST_BIN_W        10
 `define RQC_HIST_MAX_QUBITS   10
 `define RQC_HIST_BANK_DEPTH   512
+`define RQC_HIST_TERNARY_MAX_QUBITS 6
+`define RQC_HIST_TERNARY_BINS 729
 `define RQC_STATS_LAG_DEPTH   16
 `define RQC_STATS_COUNT_W     32
 `define RQC_STATS_IQ_SUM_W    64

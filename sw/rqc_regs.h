@@ -186,6 +186,8 @@
 #define RQC_RES_RECORD_DROPS        0x138u
 #define RQC_RES_EXCITED             0x200u
 #define RQC_RES_EXCITED_STRIDE      0x008u
+#define RQC_RES_LEAKED              0x300u
+#define RQC_RES_LEAKED_STRIDE       0x008u
 #define RQC_RES_IQ_SUM              0x400u
 #define RQC_RES_IQ_STRIDE           0x020u
 #define RQC_RES_IQ_I                0x000u
@@ -203,6 +205,8 @@
 #define RQC_RES_HIST_SEL_MASK       0xffffffffffull
 #define RQC_RES_HIST_COUNT_SHIFT    40
 #define RQC_RES_HIST_COUNT_MASK     0xfull
+#define RQC_RES_HIST_TERNARY_SHIFT  48
+#define RQC_RES_HIST_TERNARY_MASK   0x1ull
 
 /* SNAPSHOT: TAKE and CLEAR written, READY, BUSY and END read */
 #define RQC_RES_SNAP_TAKE_SHIFT     0
@@ -216,13 +220,15 @@
 #define RQC_RES_SNAP_END_SHIFT      32
 #define RQC_RES_SNAP_END_MASK       0xffffffffull
 
-/* SNAP_SHOTS, EXCITED[q] and IQ_WINDOWS[q] */
+/* SNAP_SHOTS, EXCITED[q], LEAKED[q] and IQ_WINDOWS[q] */
 #define RQC_RES_SNAP_COUNTED_SHIFT  0
 #define RQC_RES_SNAP_COUNTED_MASK   0xffffffffull
 #define RQC_RES_SNAP_LOST_SHIFT     32
 #define RQC_RES_SNAP_LOST_MASK      0xffffffffull
 #define RQC_RES_EXCITED_COUNT_SHIFT 0
 #define RQC_RES_EXCITED_COUNT_MASK  0xffffffffull
+#define RQC_RES_LEAKED_COUNT_SHIFT  0
+#define RQC_RES_LEAKED_COUNT_MASK   0xffffffffull
 #define RQC_RES_IQ_WINDOWS_COUNT_SHIFT 0
 #define RQC_RES_IQ_WINDOWS_COUNT_MASK 0xffffffffull
 
@@ -233,6 +239,8 @@
 #define RQC_RR_LATE_MASK            0x1ull
 #define RQC_RR_GAP_SHIFT            2
 #define RQC_RR_GAP_MASK             0x1ull
+#define RQC_RR_LEAKED_SHIFT         3
+#define RQC_RR_LEAKED_MASK          0x1ull
 #define RQC_RR_SEQ_SHIFT            8
 #define RQC_RR_SEQ_MASK             0xffull
 
@@ -251,6 +259,8 @@
 #define RQC_REC_GAP_MASK            0x1ull
 #define RQC_REC_LINE_SHIFT          82
 #define RQC_REC_LINE_MASK           0x1ull
+#define RQC_REC_LEAKED_SHIFT        88
+#define RQC_REC_LEAKED_MASK         0xffull
 #define RQC_REC_SHOT_SHIFT          96
 #define RQC_REC_SHOT_MASK           0x7fffffffull
 #define RQC_REC_VALID_SHIFT         127
@@ -270,6 +280,8 @@
 #define RQC_CAL_SECTION_STRIDE      0x008u
 #define RQC_CAL_FILTER_DIRTY        0x600u
 #define RQC_CAL_FILTER_SETTLING     0x608u
+#define RQC_CAL_DISC_MODE           0x610u
+#define RQC_CAL_DISC2               0x680u
 #define RQC_CAL_FILTER_EN_SHIFT     0
 #define RQC_CAL_FILTER_EN_MASK      0x1ull
 #define RQC_CAL_SECTION_POLE_SHIFT  0
@@ -291,6 +303,14 @@
 #define RQC_CAL_DISC_SIN_MASK       0xffffull
 #define RQC_CAL_DISC_THR_SHIFT      32
 #define RQC_CAL_DISC_THR_MASK       0xffffffffull
+#define RQC_CAL_DISC_MODE_BITS_SHIFT 0
+#define RQC_CAL_DISC_MODE_BITS_MASK 0xffffull
+#define RQC_CAL_DISC2_COS_SHIFT     0
+#define RQC_CAL_DISC2_COS_MASK      0xffffull
+#define RQC_CAL_DISC2_SIN_SHIFT     16
+#define RQC_CAL_DISC2_SIN_MASK      0xffffull
+#define RQC_CAL_DISC2_THR_SHIFT     32
+#define RQC_CAL_DISC2_THR_MASK      0xffffffffull
 
 /* Opcode table entry (256 bits) */
 #define RQC_OP_XY_PULSE_EN_SHIFT    0
@@ -303,6 +323,12 @@
 #define RQC_OP_RO_EN_MASK           0x1ull
 #define RQC_OP_ACQ_EN_SHIFT         4
 #define RQC_OP_ACQ_EN_MASK          0x1ull
+/* COND_SET: 0 {1}, 1 {2}, 2 {1, 2}, 3 reserved ({1}) */
+#define RQC_OP_COND_SET_SHIFT       5
+#define RQC_OP_COND_SET_MASK        0x3ull
+#define RQC_OP_COND_SET_1           0x0u
+#define RQC_OP_COND_SET_2           0x1u
+#define RQC_OP_COND_SET_12          0x2u
 #define RQC_OP_XY_PHASE_SHIFT       16
 #define RQC_OP_XY_PHASE_MASK        0xffffull
 #define RQC_OP_XY_START_SHIFT       32
