@@ -52,6 +52,8 @@ class Bench:
         self.compare_gated = True
         self.check_cuts = True
         self.cut_history = {}
+        self.cut_cycles_checked = 0
+        self.cuts_expected = 0
         self.host_gate = {}
         self.presented = {}
 
@@ -193,6 +195,8 @@ class Bench:
         past = self.cycle - (LANE_LEAD - 1)
         cuts = sorted(set(model_cuts + self.cut_expect.pop(past, [])))
         if self.check_cuts and past in self.cut_history:
+            self.cut_cycles_checked += 1
+            self.cuts_expected += int(bool(cuts))
             for got_pulse, got_channel in self.cut_history.pop(past):
                 if got_pulse != int(bool(cuts)):
                     self.error("cut_pulse %d at %d expected %d", got_pulse, past, int(bool(cuts)))
@@ -242,7 +246,8 @@ class Bench:
             await self.step()
 
     def finish(self):
-        self.dut._log.info("%d cycles checked, %d errors", self.checked, self.errors)
+        self.dut._log.info("%d cycles checked, cuts compared in %d cycles (%d with a cut), %d errors",
+                           self.checked, self.cut_cycles_checked, self.cuts_expected, self.errors)
         assert self.checked > 0
         assert self.errors == 0
 
@@ -311,7 +316,6 @@ async def close_pulses_are_dropped(dut):
 async def host_access_and_resets(dut):
     """Envelope reads in traffic gaps, core and block resets in mid-pulse, access right after each."""
     bench = Bench(dut, 5)
-    bench.check_cuts = False
     await bench.start()
     for _ in range(3):
         await bench.play(bench.schedule(120, 0.3), gate_extra=0.1)
@@ -347,4 +351,5 @@ async def host_access_and_resets(dut):
     await bench.step(gate=1 << channel)
     await bench.step(gate=1 << channel)
     await bench.settle()
+    assert bench.cuts_expected > 0, "no pulse was cut, so the cut check saw nothing"
     bench.finish()

@@ -27,6 +27,13 @@ def pole_for(tau_samples):
     return min(round(math.exp(-1.0 / tau_samples) * (1 << 24)), (1 << 24) - 1)
 
 
+def settled_output(flux, x):
+    """sat16((D x + 2^13) >>> 14) and whether it clamps."""
+    value, clamped = dsp.saturate((flux.tap_sum * x + (1 << 13)) >> 14, dsp.DAC_W)
+    assert value == flux.settled_value(x)
+    return value, clamped
+
+
 class FilteredBench(Bench):
     """The release 1.0 flux bench with the filter settings, the filter model and the settling checks."""
 
@@ -55,6 +62,11 @@ class FilteredBench(Bench):
         self.settling_cycles = 0
         self.words_filtered = 0
         self.error_kinds = {}
+        self.settled_words = {}
+        self.expect_idle = False
+        self.accesses = 0
+        self.accesses_settling = 0
+        self.written_words = []
 
     def random_setting(self, max_tau=300.0, strong=False):
         rng = self.rng
@@ -146,10 +158,12 @@ class FilteredBench(Bench):
                     model.step(pulse=model_pulses.get(channel), offset=self.offset_log[-1][channel])
                 self.filters[channel] = None
                 held = 0 if self.in_block_reset else dsp.signed(self.offset_log[-1][channel], 16)
+                clamped = False
                 if enabled and not self.in_block_reset:
                     flux = self.make_filter(channel, held)
-                    held = flux.settled_value(held)
-                expected.append(([held] * 4, pack([held] * 4, 16), False, False))
+                    held, clamped = settled_output(flux, held)
+                    self.count_clamp("reset", clamped, held)
+                expected.append(([held] * 4, pack([held] * 4, 16), clamped, False))
                 self.last_x[channel] = None
                 continue
             age = ENABLED_OFFSET_AGE if enabled else DISABLED_OFFSET_AGE
@@ -159,9 +173,14 @@ class FilteredBench(Bench):
                 self.last_change[channel] = self.cycle
             self.last_x[channel] = samples
             if enabled:
-                if self.load_now >> channel & 1 or self.filters[channel] is None:
+                loaded = bool(self.load_now >> channel & 1)
+                if loaded or self.filters[channel] is None:
                     self.make_filter(channel, samples[0])
                 outputs, clamped = self.filters[channel].step(samples)
+                if loaded:
+                    self.count_clamp("load", clamped, outputs[0])
+                elif self.filters[channel].settled:
+                    self.count_clamp("steady", clamped, outputs[0])
                 word = pack(outputs, 16)
                 sat = sat or clamped
                 samples = outputs
@@ -186,6 +205,33 @@ class FilteredBench(Bench):
     def check(self, expected, model_cuts):
         super().check(expected, model_cuts)
         self.check_settling(self.settled_now)
+        if self.expect_idle:
+            for name in ("busy", "free_busy"):
+                value = int(getattr(self.dut, name).value)
+                if value:
+                    self.error("busy %s %04x with no pulse in the path", name, value)
+
+    def envelope_word(self, channel, address):
+        return pack(self.envelopes[channel][8 * address:8 * address + 8], 16)
+
+    def count_access(self, channel):
+        self.accesses += 1
+        if not self.settled_now[channel]:
+            self.accesses_settling += 1
+
+    async def host_write(self, channel, address, samples, **kwargs):
+        """Write one RAM word of eight samples, the model's envelope with it."""
+        self.count_access(channel)
+        self.written_words.append((channel, address))
+        for index, value in enumerate(samples):
+            self.envelopes[channel][8 * address + index] = value
+            self.models[channel].envelope[8 * address + index] = value
+        await self.step(host=("w", SEL_BASE + channel, address, self.envelope_word(channel, address)), **kwargs)
+
+    async def host_read(self, channel, address, **kwargs):
+        """Read one RAM word, expected two cycles on as the envelope holds it now."""
+        self.count_access(channel)
+        await self.step(host=("r", SEL_BASE + channel, address, self.envelope_word(channel, address)), **kwargs)
 
     async def write_sample(self, channel, index, value):
         """Change one envelope sample and write its RAM word."""
@@ -194,6 +240,16 @@ class FilteredBench(Bench):
         address = index // 8
         word = dsp.flux_words(self.envelopes[channel])[address]
         await self.step(host=("w", SEL_BASE + channel, address, word))
+
+    def count_clamp(self, phase, clamped, value):
+        """Count a settled word of the model by phase and by the rail it clamps to, or as not clamped."""
+        rail = "none"
+        if clamped:
+            rail = "high" if value > 0 else "low"
+        elif value in (-32768, 32767):
+            rail = "edge"
+        key = (phase, rail)
+        self.settled_words[key] = self.settled_words.get(key, 0) + 1
 
     def make_filter(self, channel, x):
         _, taps, sections = self.settings[channel]
@@ -359,7 +415,6 @@ async def commits_load_filters(dut):
 async def resets_in_mid_tail(dut):
     """Core reset while tails run shows the settled value of the offset; rst_n clears every filter."""
     bench = FilteredBench(dut, 26)
-    bench.check_cuts = False
     await bench.start()
     offset = [bench.rng.randint(-10000, 10000) & 0xFFFF for _ in range(CHANNELS)]
     await bench.step(offset=offset, gate=ALL_CHANNELS)
@@ -382,6 +437,7 @@ async def resets_in_mid_tail(dut):
     for model in bench.models:
         model.reset()
     await bench.settle(16)
+    assert bench.cuts_expected > 0, "no pulse was cut, so the cut check saw nothing"
     bench.finish()
 
 
@@ -405,4 +461,144 @@ async def long_tail_settles_in_bound(dut):
     await bench.step(pulses=pulses, gate=0xF)
     await bench.settle_all(limit=12000)
     assert bench.bounds_checked > 4000, "the tails settled too soon to test the bound"
+    bench.finish()
+
+
+def tail_setting(rng):
+    """Identity taps and one section of a few hundred samples, so a step leaves a tail of about a thousand cycles."""
+    gain = rng.choice([-1, 1]) * rng.randint(2000, 6000)
+    sections = ((pole_for(rng.uniform(300.0, 500.0)), gain & 0xFFFF),) + ((0, 0),) * (SECTIONS - 1)
+    return (1, IDENTITY, sections)
+
+
+async def envelope_traffic(bench, channels, count):
+    """Writes and reads on the lane memory bus, never two writes in a row, as the host port sends them."""
+    rng = bench.rng
+    for _ in range(count):
+        channel = rng.choice(channels) if rng.random() < 0.8 else rng.randrange(CHANNELS)
+        address = rng.randrange(dsp.ENV_SAMPLES // 8)
+        samples = [rng.randint(-32768, 32767) for _ in range(8)]
+        kind = rng.randrange(4)
+        if kind == 0:
+            await bench.host_write(channel, address, samples)
+            await bench.host_read(channel, address)
+        elif kind == 1:
+            # The read in the cycle before a write to its word returns the old word
+            await bench.host_read(channel, address)
+            await bench.host_write(channel, address, samples)
+            await bench.step()
+        elif kind == 2:
+            for _ in range(rng.randint(2, 4)):
+                await bench.host_read(rng.choice(channels), rng.randrange(dsp.ENV_SAMPLES // 8))
+        else:
+            await bench.host_write(channel, address, samples)
+            await bench.step()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def envelope_access_while_settling(dut):
+    """Envelope writes and reads while tails settle and no pulse is in the path, then pulses on the words written."""
+    bench = FilteredBench(dut, 28, scale=0x7FFF)
+    await bench.start()
+    rng = bench.rng
+    filtered = sorted(rng.sample(range(CHANNELS), 10))
+    await bench.commit_filters({channel: tail_setting(rng) for channel in filtered})
+    for round_index in range(3):
+        # A short pulse on every filtered channel leaves a step for its tail
+        plan = [dict() for _ in range(48)]
+        for channel in filtered:
+            plan[1][channel] = dsp.PulseEvent(rng.randrange(4), rng.randrange(dsp.ENV_SAMPLES),
+                                              rng.randint(4, 24), 0xFFFF, 0)
+        await bench.play(plan)
+        bench.expect_idle = True
+        await envelope_traffic(bench, filtered, 50)
+        if round_index == 1:
+            # Writes during a core reset, and reads in the first cycles after it
+            channel = rng.choice(filtered)
+            address = rng.randrange(dsp.ENV_SAMPLES // 8)
+            await bench.step(core_reset=True)
+            await bench.host_write(channel, address, [rng.randint(-32768, 32767) for _ in range(8)],
+                                   core_reset=True)
+            await bench.step(core_reset=True)
+            await bench.host_write(filtered[0], 0, [rng.randint(-32768, 32767) for _ in range(8)],
+                                   core_reset=True)
+            await bench.host_read(channel, address)
+            await bench.host_read(filtered[0], 0)
+            await bench.settle(4)
+        bench.expect_idle = False
+    accessed = bench.accesses
+    settling = bench.accesses_settling
+
+    # Pulses that play words written above, through the filters where they are enabled
+    written = sorted(set(bench.written_words))
+    plan = [dict() for _ in range(MIN_GAP * len(written) + 48)]
+    for index, (channel, address) in enumerate(written):
+        plan[MIN_GAP * index][channel] = dsp.PulseEvent(rng.randrange(4), 8 * address, 8, 0xFFFF, 0)
+    await bench.play(plan)
+    await bench.settle_all()
+    dut._log.info("%d envelope accesses, %d of them to a channel whose filter was settling", accessed, settling)
+    assert settling >= 100, "too few accesses met a settling filter"
+    bench.finish()
+
+
+# Cycles that copy_busy keeps the flux lanes open after a commit
+COMMIT_OPEN = 256
+# Taps whose sum D is close to 3 and to -3, and one just over one
+CLAMP_TAPS = ((0x7FFF, 0x4000) + (0,) * 6, ((-0x7FFF) & 0xFFFF, (-0x4000) & 0xFFFF) + (0,) * 6)
+EDGE_TAPS = (0x4001,) + (0,) * 7
+
+
+def settled_raw(tap_sum, x):
+    return (tap_sum * x + (1 << 13)) >> 14
+
+
+def rail_edge(tap_sum, high):
+    """(x whose settled value is the rail without a clamp, the next x on, which clamps)."""
+    rail = 32767 if high else -32768
+    step = 1 if (tap_sum > 0) == high else -1
+    edge = max((x for x in range(-32768, 32768) if settled_raw(tap_sum, x) == rail), key=lambda x: step * x)
+    assert settled_raw(tap_sum, edge + step) != rail
+    return edge, edge + step
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def settled_value_clamps(dut):
+    """Settled values that clamp or sit on a rail: bus and SAT at an enabling commit, steady and in a core reset."""
+    bench = FilteredBench(dut, 29)
+    await bench.start()
+    rng = bench.rng
+    offset = [0] * CHANNELS
+    settings = {}
+    for channel in range(CHANNELS):
+        sections = ((pole_for(rng.uniform(20.0, 200.0)), rng.randint(-3000, 3000) & 0xFFFF),) + ((0, 0),) * 3
+        if channel < 12:
+            taps = CLAMP_TAPS[channel % 2]
+            offset[channel] = (1 if channel % 4 < 2 else -1) * rng.randint(11500, 20000)
+        else:
+            taps = EDGE_TAPS
+            edge, beyond = rail_edge(sum(dsp.signed(tap, 16) for tap in taps), channel % 2 == 0)
+            offset[channel] = beyond if channel >= 14 else edge
+        settings[channel] = (1, taps, sections)
+    # Offsets change only at commits, which keep every flux lane open for 256 cycles
+    await bench.commit_filters({}, offset=[value & 0xFFFF for value in offset], gate_cycles=COMMIT_OPEN)
+    await bench.commit_filters(settings, gate_cycles=COMMIT_OPEN)
+
+    # Core reset in the tail of an offset step
+    offset = [-value if channel < 12 else value for channel, value in enumerate(offset)]
+    await bench.commit_filters({}, offset=[value & 0xFFFF for value in offset], gate_cycles=20)
+    for _ in range(6):
+        await bench.step(core_reset=True)
+    await bench.settle(16)
+
+    await bench.play(bench.schedule(200, 0.1))
+    await bench.settle_all()
+
+    # A commit that changes the taps of loaded channels
+    await bench.commit_filters({channel: (1, CLAMP_TAPS[1 - channel % 2], settings[channel][2])
+                                for channel in range(12)}, gate_cycles=COMMIT_OPEN)
+    dut._log.info("settled words by phase and rail: %s", sorted(bench.settled_words.items()))
+    for phase in ("load", "steady", "reset"):
+        for rail in ("high", "low"):
+            assert bench.settled_words.get((phase, rail), 0) > 0, f"no settled word clamped {rail} at {phase}"
+    assert bench.settled_words.get(("load", "edge"), 0) > 0, "no settled word on the rail without a clamp"
     bench.finish()

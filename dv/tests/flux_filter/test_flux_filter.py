@@ -71,7 +71,7 @@ class Config:
 
 
 class Inputs:
-    __slots__ = ("offset", "enable", "load", "config", "core", "block", "x", "x_sat", "w")
+    __slots__ = ("offset", "enable", "load", "config", "core", "block", "x", "x_sat", "x_clamped", "w")
 
 
 class Bench:
@@ -102,6 +102,10 @@ class Bench:
         self.last_x_change = None
         self.written = {}
         self.words = []
+        self.settled_words = {}
+        self.rail_samples = {}
+        self.x_sat_only = 0
+        self.held_x_sat = 0
 
     def error(self, text, *args):
         self.errors += 1
@@ -173,12 +177,13 @@ class Bench:
         else:
             w = self.upcoming.popleft() if self.upcoming else [self.level] * 4
         x = []
-        x_sat = False
+        x_clamped = []
         for value in w:
             clipped, flag = saturate(signed(now.offset, 16) + value, 16)
             x.append(clipped)
-            x_sat = x_sat or flag
-        now.x, now.x_sat, now.w = x, x_sat, w
+            x_clamped.append(flag)
+        x_sat = any(x_clamped)
+        now.x, now.x_sat, now.x_clamped, now.w = x, x_sat, x_clamped, w
         self.inputs[t] = now
         self.inputs.pop(t - 16, None)
 
@@ -241,7 +246,6 @@ class Bench:
         got = int(dut.dac_data.value)
         got_sat = int(dut.sat_pulse.value)
         got_settled = int(dut.settled.value)
-        check_sat = True
         check_settled = not prev.core and prev.enable == self.inputs[t].enable
 
         if prev.block:
@@ -250,22 +254,32 @@ class Bench:
             want, want_sat = [0] * 4, False
             want_settled = 1
         elif prev.core:
+            # x is the offset, which never saturates, so only a clamped settled value sets SAT
             offset = signed(prev.offset, 16)
             self.reload(prev.config, offset)
             self.hold = None
-            want = [self.model.settled_value(offset) if prev.enable else offset] * 4
-            want_sat, check_sat = False, False
+            if prev.enable:
+                value, want_sat = self.settled_output(offset)
+                self.count_settled("reset", value, want_sat)
+            else:
+                value, want_sat = offset, False
+            want = [value] * 4
             want_settled = 1
         elif prev.load and prev.enable:
             # The history takes the word in flight, flat here as on a drained channel
             loaded = x[0]
             self.reload(prev.config, loaded)
-            self.hold = (t + 3, [self.model.settled_value(loaded)] * 4)
-            want, check_sat = self.hold[1], False
-            want_sat = False
+            value, clamped = self.settled_output(loaded)
+            self.hold = (t + 3, [value] * 4, clamped)
+            want = self.hold[1]
+            want_sat = clamped or x_sat
+            self.count_settled("load", value, clamped)
+            self.held_x_sat += int(x_sat)
             want_settled = int(self.model.settled)
         elif self.hold is not None and t <= self.hold[0]:
-            want, check_sat, want_sat = self.hold[1], False, False
+            want = self.hold[1]
+            want_sat = self.hold[2] or x_sat
+            self.held_x_sat += int(x_sat)
             want_settled = int(self.model.settled)
         elif not prev.enable:
             self.close_segment()
@@ -282,6 +296,9 @@ class Bench:
             want, clamped = self.model.step(x)
             want_sat = clamped or x_sat
             want_settled = int(self.model.settled)
+            self.count_rails(t, want, clamped, x_sat)
+            if want_settled:
+                self.count_settled("steady", want[0], clamped)
             if self.segment is not None:
                 self.segment[2].extend(x)
                 self.segment[3].extend(want)
@@ -293,7 +310,7 @@ class Bench:
         self.words.append(got)
         if got != word:
             self.error("dac_data %s, model %s (x %s)", unpack(got, 16, 4), want, x)
-        if check_sat and got_sat != int(want_sat):
+        if got_sat != int(want_sat):
             self.error("sat_pulse %d, model %d", got_sat, int(want_sat))
         if check_settled and not prev.block:
             if got_settled != want_settled:
@@ -308,6 +325,41 @@ class Bench:
         self.checked += 1
 
     last_settled = 0
+
+    def settled_output(self, x):
+        """sat16((D x + 2^13) >>> 14) under the model's taps, and whether it clamps."""
+        value, clamped = saturate((self.model.tap_sum * x + (1 << 13)) >> 14, 16)
+        if value != self.model.settled_value(x):
+            self.error("bench fault: settled value %d, model %d", value, self.model.settled_value(x))
+        return value, clamped
+
+    def count_settled(self, phase, value, clamped):
+        """Settled words by phase: clamped high or low, on a rail without a clamp, or inside."""
+        rail = "none"
+        if clamped:
+            rail = "high" if value > 0 else "low"
+        elif value in (-32768, 32767):
+            rail = "edge"
+        self.settled_words[(phase, rail)] = self.settled_words.get((phase, rail), 0) + 1
+
+    def count_rails(self, t, want, clamped, x_sat):
+        """Clamped input samples by position and rail, with where the output went at that position."""
+        presented = self.inputs.get(t - LEAD)
+        if presented is None:
+            return
+        flags = presented.x_clamped
+        x = presented.x
+        for position in range(4):
+            if flags[position]:
+                out = "inside"
+                if clamped and want[position] == 32767:
+                    out = "high"
+                elif clamped and want[position] == -32768:
+                    out = "low"
+                key = (position, "high" if x[position] > 0 else "low", out)
+                self.rail_samples[key] = self.rail_samples.get(key, 0) + 1
+        if x_sat and not clamped:
+            self.x_sat_only += 1
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -580,3 +632,127 @@ async def test_mode_open(dut):
                              "with a run with test_mode low")
         elif gated != bench.words:
             bench.error("words differ from the run with test_mode low")
+
+
+# Input clamps at both rails
+
+RAIL_OFFSET = 16000
+NO_SECTIONS = [(0, 0)] * SECTIONS
+
+
+def rail_configs(rng):
+    """Taps and sections that carry a clamped x past either rail, or keep it inside."""
+    fast = [pole_for(rng.uniform(4, 12)) for _ in range(SECTIONS)]
+    return [
+        Config([0x6000] + [0] * 7, NO_SECTIONS),
+        Config([-0x6000] + [0] * 7, NO_SECTIONS),
+        Config([0x7FFF, -0x3FFF] + [0] * 6, NO_SECTIONS),
+        Config(IDENTITY, [(fast[0], 0x7FFF)] + NO_SECTIONS[1:]),
+        Config(IDENTITY, [(pole, 0x8000) for pole in fast]),
+        Config([0x2000] + [0] * 7, NO_SECTIONS),
+        Config(random_taps(rng, wide=True), [(pole, rng.choice([0x7FFF, 0x8000])) for pole in fast]),
+    ]
+
+
+async def rail_bursts(bench):
+    """For each rail and position, a step from well inside to past the rail and back, at that position."""
+    rng = bench.rng
+    for position in range(4):
+        for rail in (1, -1):
+            bench.offset = rail * RAIL_OFFSET
+            inside = -rail * rng.randint(18000, 32000)
+            beyond = rail * rng.randint(17000, 32000)
+            bench.queue_flat(2, inside)
+            bench.upcoming.append([inside] * position + [beyond] * (4 - position))
+            bench.queue_flat(rng.randint(1, 4), beyond)
+            bench.upcoming.append([beyond] * position + [inside] * (4 - position))
+            bench.queue_flat(2, inside)
+            await bench.run(len(bench.upcoming))
+
+
+@cocotb.test(**watchdog(6000))
+async def input_saturation_at_rails(dut):
+    """x clamped at both rails at every position, with taps and sections that carry the sum past either rail."""
+    async with started(dut, 10) as bench:
+        rng = bench.rng
+        for config in rail_configs(rng):
+            bench.offset = RAIL_OFFSET
+            bench.queue_flat(LEAD + 2, 0)
+            await bench.run(LEAD + 2)
+            bench.set_config(config)
+            await bench.run(1)
+            await rail_bursts(bench)
+
+            # A load with a clamped x in flight
+            bench.offset = RAIL_OFFSET
+            bench.queue_flat(LEAD + 2, 32000)
+            await bench.run(LEAD + 2)
+            bench.set_config(config)
+            await bench.run(LEAD + 2)
+            bench.queue_levels(100, 32768)
+            await bench.run(100 + LEAD)
+        dut._log.info("clamped x by position, rail and output: %s", sorted(bench.rail_samples.items()))
+        for position in range(4):
+            for rail in ("high", "low"):
+                for out in ("high", "low", "inside"):
+                    assert bench.rail_samples.get((position, rail, out), 0) > 0, \
+                        f"no x clamped {rail} at position {position} with the output {out}"
+        assert bench.x_sat_only > 0, "SAT never came from a clamped x alone"
+        assert bench.held_x_sat > 0, "no load held a clamped x"
+
+
+# Settled values that clamp
+
+def settled_raw(tap_sum, x):
+    return (tap_sum * x + (1 << 13)) >> 14
+
+
+def rail_edge(tap_sum, high):
+    """(x whose settled value is the rail without a clamp, the next x on, which clamps)."""
+    rail = 32767 if high else -32768
+    step = 1 if (tap_sum > 0) == high else -1
+    edge = max((x for x in range(-32768, 32768) if settled_raw(tap_sum, x) == rail), key=lambda x: step * x)
+    assert settled_raw(tap_sum, edge + step) != rail
+    return edge, edge + step
+
+
+@cocotb.test(**watchdog(10000))
+async def settled_value_clamps(dut):
+    """sat16(round(D x)) clamped or on a rail, at an enabling load, in steady state and in a core reset."""
+    async with started(dut, 11) as bench:
+        rng = bench.rng
+        cases = []
+        for taps in ([0x7FFF, 0x4000] + [0] * 6, [-0x7FFF, -0x4000] + [0] * 6):
+            for sign in (1, -1):
+                cases.append((taps, sign * rng.randint(11500, 20000)))
+        for high in (True, False):
+            edge, beyond = rail_edge(0x4001, high)
+            cases += [([0x4001] + [0] * 7, edge), ([0x4001] + [0] * 7, beyond)]
+        for index, (taps, x) in enumerate(cases):
+            config = Config(taps, [(pole_for(rng.uniform(10, 60)), rng.randint(-3000, 3000) & 0xFFFF)
+                                   for _ in range(2)] + NO_SECTIONS[2:])
+
+            # Disabled, then a load that enables the filter with x = O in flight
+            bench.enable = 0
+            bench.offset = x
+            bench.queue_flat(LEAD + 2, 0)
+            await bench.run(LEAD + 2)
+            bench.set_config(config)
+            await bench.run(16)
+
+            # A core reset in a tail, with the offset moving inside it
+            bench.queue_levels(30, 12000)
+            await bench.run(30)
+            bench.core = True
+            await bench.run(3)
+            bench.offset = -x if index % 2 else x
+            await bench.run(LEAD + 2)
+            bench.core = False
+            await bench.run(16)
+            bench.offset = x
+            assert await bench.run_until_settled(2000), "the model did not settle"
+            await bench.run(8)
+        dut._log.info("settled words by phase and rail: %s", sorted(bench.settled_words.items()))
+        for phase in ("load", "steady", "reset"):
+            for rail in ("high", "low", "edge"):
+                assert bench.settled_words.get((phase, rail), 0) > 0, f"no settled word {rail} at {phase}"
