@@ -71,7 +71,10 @@ def copy_tree(tree):
 def run_case(tree, named, venv, timeout):
     test, _, testcase = named.partition(":")
     # The filter is searched in module.case, so anchor it to the whole case name
-    command = ["make", "--no-print-directory", f"VENV={venv}", f"run-sim-{test}", f"{test}_TIMEOUT={timeout}",
+    # BUILD is pinned, because a BUILD given to the parent make reaches this one
+    # through the environment and the verdict is read from the copy's build/
+    command = ["make", "--no-print-directory", "BUILD=build", f"VENV={venv}", f"run-sim-{test}",
+               f"{test}_TIMEOUT={timeout}",
                f"TESTCASE=\\.{testcase}\\b"]
     subprocess.run(command, cwd=tree, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                    stdin=subprocess.DEVNULL, check=False)
