@@ -24,9 +24,10 @@ MACRO_MODELS := $(shell cat dv/macros/macros.f)
 list_tops = $(or $($(1)_TOPS),$(1))
 
 # slang waivers per list, each with its reason
-# The top leaves three unit outputs open: the XY phase accumulators (readout
-# uses the readout-drive ones), halt_pulse (ERR.HALT carries it) and lane_en
-# (the lanes gate their chip selects from their own state).
+# The top leaves unit outputs open: the XY phase accumulators (readout uses
+# the readout-drive ones), halt_pulse (ERR.HALT carries it), lane_en (the
+# lanes gate their chip selects from their own state) and the timeline's
+# lane_wake (the power manager registers lane_wake_next itself).
 rqc_top_SLANG_WAIVERS := -Wno-empty-output-connection
 
 # Elaboration tops

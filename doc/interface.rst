@@ -581,6 +581,12 @@ start of that cycle, so one that reaches results in the cycle in which a
 record arrives at an empty FIFO reads zero and pops nothing, and the record
 stays for the next read.
 
+A single-beat read of a tone envelope, flux envelope or weight memory on a
+drained block presents its R beat (``s_axi_rvalid`` high) from the seventh
+cycle after the one whose closing edge accepts its AR beat, when the read
+engine has no earlier beat and no write to these memories is performed at the
+same time (the write then goes first).
+
 Core states
 -----------
 

@@ -42,6 +42,7 @@ module rqc_commit_formal #(
   // verilator lint_on UNUSEDSIGNAL
 
   logic [                         `RQC_NUM_TONES*32-1:0] tone_freq;
+  logic                                                  tone_freq_load;
   logic [                         `RQC_NUM_TONES*16-1:0] tone_amp;
   logic [                          `RQC_NUM_FLUX*16-1:0] flux_scale;
   logic [                          `RQC_NUM_FLUX*16-1:0] flux_offset;
@@ -80,6 +81,7 @@ module rqc_commit_formal #(
       .op_rd_addr       (op_rd_addr),
       .op_rd_data       (op_rd_data),
       .tone_freq        (tone_freq),
+      .tone_freq_load   (tone_freq_load),
       .tone_amp         (tone_amp),
       .flux_scale       (flux_scale),
       .flux_offset      (flux_offset),
@@ -178,8 +180,11 @@ module rqc_commit_formal #(
   wire filter_hold = dut.u_filter.deriving || section_write || |(dirty_now & filter_settling);
 
   // Active values and the start rule
+  // The frequencies are taken from the active registers, because the
+  // frequency output runs a cycle ahead of them.
+  wire [`RQC_NUM_TONES*32-1:0] freq_active = dut.u_regs.tone_freq_active;
   wire [ACTIVE_W-1:0] active_values = {
-    tone_freq, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr
+    freq_active, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr
   };
   wire [FILTER_W-1:0] filter_values = {
     filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b, filter_tap_sum
@@ -189,6 +194,7 @@ module rqc_commit_formal #(
 
   // Previous cycle
   logic [ACTIVE_W-1:0] active_prev_reg;
+  logic [`RQC_NUM_TONES*32-1:0] freq_prev_reg;
   logic [FILTER_W-1:0] filter_prev_reg;
   logic [FILTER_CHANNELS-1:0] dirty_prev_reg;
   logic [FILTER_CHANNELS-1:0] dirty_start_reg;
@@ -200,6 +206,7 @@ module rqc_commit_formal #(
 
   always_ff @(posedge clk) begin
     active_prev_reg <= active_values;
+    freq_prev_reg   <= tone_freq;
     filter_prev_reg <= filter_values;
     dirty_prev_reg  <= dirty_now;
     if (copy_busy && !busy_prev_reg) begin
@@ -246,6 +253,8 @@ module rqc_commit_formal #(
   always_ff @(posedge clk) begin
     if (checking) begin
       a_registers_at_copy : assert (active_values == active_prev_reg || copy_index == INDEX_W'(2));
+      a_frequency_ahead : assert (freq_active == freq_prev_reg);
+      a_frequency_load : assert (tone_freq_load == (copy_index == INDEX_W'(1)));
       a_table_in_copy : assert (active_write == (copy_index >= INDEX_W'(2)));
       a_table_order : assert (!active_write || active_addr == 8'(copy_index - INDEX_W'(2)));
       a_shadow_table_held : assert (!(shadow_write && copy_busy));

@@ -9,6 +9,8 @@ module rqc_commit_issue_formal (
     input logic [               2:0] s_qi_kind,
     input logic [              31:0] s_qi_data,
     input logic [`RQC_NUM_LANES-1:0] m_q_ready,
+    input logic [`RQC_NUM_LANES-1:0] m_q_spare,
+    input logic [`RQC_NUM_LANES-1:0] m_q_release,
     input logic                      run_pulse,
     input logic [   `RQC_TIME_W-1:0] timebase,
     input logic                      commit_pending,
@@ -55,6 +57,8 @@ module rqc_commit_issue_formal (
       .m_q_valid     (m_q_valid),
       .m_q_entry     (m_q_entry),
       .m_q_ready     (m_q_ready),
+      .m_q_spare     (m_q_spare),
+      .m_q_release   (m_q_release),
       .run_pulse     (run_pulse),
       .timebase      (timebase),
       .copy_busy     (copy_busy),
@@ -78,6 +82,7 @@ module rqc_commit_issue_formal (
   logic [63:0] rb_cal_rdata;
   logic [`RQC_VERSION_W-1:0] version;
   logic [`RQC_NUM_TONES*32-1:0] tone_freq;
+  logic tone_freq_load;
   logic [`RQC_NUM_TONES*16-1:0] tone_amp;
   logic [`RQC_NUM_FLUX*16-1:0] flux_scale;
   logic [`RQC_NUM_FLUX*16-1:0] flux_offset;
@@ -122,6 +127,7 @@ module rqc_commit_issue_formal (
       .op_rd_addr       (op_rd_addr),
       .op_rd_data       (op_rd_data),
       .tone_freq        (tone_freq),
+      .tone_freq_load   (tone_freq_load),
       .tone_amp         (tone_amp),
       .flux_scale       (flux_scale),
       .flux_offset      (flux_offset),

@@ -37,6 +37,7 @@ module rqc_gate_calib_formal #(
   logic [                                        `RQC_VERSION_W-1:0] version;
   logic [                                               ENTRY_W-1:0] op_rd_data;
   logic [                                     `RQC_NUM_TONES*32-1:0] tone_freq;
+  logic                                                              tone_freq_load;
   logic [                                     `RQC_NUM_TONES*16-1:0] tone_amp;
   logic [                                      `RQC_NUM_FLUX*16-1:0] flux_scale;
   logic [                                      `RQC_NUM_FLUX*16-1:0] flux_offset;
@@ -76,6 +77,7 @@ module rqc_gate_calib_formal #(
       .op_rd_addr       (op_rd_addr),
       .op_rd_data       (op_rd_data),
       .tone_freq        (tone_freq),
+      .tone_freq_load   (tone_freq_load),
       .tone_amp         (tone_amp),
       .flux_scale       (flux_scale),
       .flux_offset      (flux_offset),

@@ -1,7 +1,8 @@
 `include "rqc_defs.vh"
 
 // Proof harness for the host port's clock gates: channel FIFO storage, lane
-// memory words, register bus fields and the program and scratchpad read paths
+// memory words and read data, register bus fields and the program and
+// scratchpad read paths
 //
 // The blocks are proved alone with every input free, so the result holds for
 // each instance in the port.
@@ -113,7 +114,7 @@ module rqc_gate_host_formal (
 
   rqc_host_fifo #(
       .WIDTH(71),
-      .DEPTH(5)
+      .DEPTH(6)
   ) u_r_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -279,7 +280,8 @@ module rqc_gate_host_formal (
   // gate was shut must come out of that edge unchanged by itself. The macros
   // are black boxes: they may change only in a cycle with their chip select.
   wire [2*72-1:0] w_entries = {u_w_fifo.entry_reg[1], u_w_fifo.entry_reg[0]};
-  wire [5*71-1:0] r_entries = {
+  wire [6*71-1:0] r_entries = {
+    u_r_fifo.entry_reg[5],
     u_r_fifo.entry_reg[4],
     u_r_fifo.entry_reg[3],
     u_r_fifo.entry_reg[2],
@@ -315,11 +317,13 @@ module rqc_gate_host_formal (
   };
 
   logic [5:0] pass_reg;
+  logic rdata_pass_reg;
   logic settings_pass_reg;
   logic [$bits(settings)-1:0] settings_reg;
   logic [2*72-1:0] w_entries_reg;
-  logic [5*71-1:0] r_entries_reg;
+  logic [6*71-1:0] r_entries_reg;
   logic [$bits(words)-1:0] words_reg;
+  logic [`RQC_LMEM_DATA_W-1:0] rdata_reg;
   logic [$bits(fields)-1:0] fields_reg;
   logic [67:0] prog_path_reg;
   logic [66:0] spad_path_reg;
@@ -336,6 +340,8 @@ module rqc_gate_host_formal (
     w_entries_reg <= w_entries;
     r_entries_reg <= r_entries;
     words_reg <= words;
+    rdata_pass_reg <= u_lmem.rdata_en || test_mode;
+    rdata_reg <= u_lmem.rdata_reg;
     fields_reg <= fields;
     prog_path_reg <= prog_path;
     spad_path_reg <= spad_path;
@@ -350,6 +356,7 @@ module rqc_gate_host_formal (
       a_r_push : assert (!u_r_fifo.push || u_r_fifo.storage_en);
       a_lmem_write : assert (!lm_wr_valid || u_lmem.word_en);
       a_lmem_read : assert (!lm_rd_gnt || u_lmem.word_en);
+      a_lmem_rdata : assert (!u_lmem.read_due_reg || u_lmem.rdata_en);
       a_regbus_launch : assert (!(u_regbus.launch_wr || u_regbus.launch_rd) || u_regbus.field_en);
       a_prog_select : assert (!u_mem.prog_cs || u_mem.u_prog_gate.en);
       a_spad_select : assert (!u_mem.spad_cs || u_mem.u_spad_gate.en);
@@ -357,6 +364,7 @@ module rqc_gate_host_formal (
       a_w_held : assert (pass_reg[5] || w_entries == w_entries_reg);
       a_r_held : assert (pass_reg[4] || r_entries == r_entries_reg);
       a_words_held : assert (pass_reg[3] || words == words_reg);
+      a_rdata_held : assert (rdata_pass_reg || u_lmem.rdata_reg == rdata_reg);
       a_fields_held : assert (pass_reg[2] || fields == fields_reg);
       a_prog_held : assert (pass_reg[1] || prog_path == prog_path_reg);
       a_spad_held : assert (pass_reg[0] || spad_path == spad_path_reg);
@@ -368,6 +376,7 @@ module rqc_gate_host_formal (
 
       c_r_waiting : cover (rst_n && !test_mode && r_out_valid && !r_pop && !u_r_fifo.storage_en);
       c_prog_shut : cover (rst_n && !test_mode && prog_path_reg[67] && !u_mem.u_prog_gate.en);
+      c_rdata_load : cover (rst_n && !test_mode && u_lmem.read_due_reg);
     end
   end
 

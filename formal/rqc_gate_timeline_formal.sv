@@ -34,6 +34,7 @@ module rqc_gate_timeline_formal (
   // Units under proof
   // verilator lint_off UNUSEDSIGNAL
   logic                               s_ready;
+  logic                               s_spare;
   logic                               queue_rel_valid;
   logic [           `RQC_ENTRY_W-1:0] queue_rel_entry;
   logic [                        3:0] queue_rel_wait;
@@ -67,6 +68,7 @@ module rqc_gate_timeline_formal (
       .s_valid   (s_valid),
       .s_entry   (s_entry),
       .s_ready   (s_ready),
+      .s_spare   (s_spare),
       .now_next  (now_next),
       .arm_room  (arm_room),
       .rel_valid (queue_rel_valid),

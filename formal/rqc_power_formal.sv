@@ -8,7 +8,7 @@ module rqc_power_formal (
     input logic                       test_mode,
     input logic                       gate_force,
     input logic                       copy_busy,
-    input logic [ `RQC_NUM_LANES-1:0] lane_wake,
+    input logic [ `RQC_NUM_LANES-1:0] lane_wake_next,
     input logic [ `RQC_NUM_LANES-1:0] lane_busy,
     input logic [ `RQC_NUM_LANES-1:0] lane_start,
     input logic                       lmem_req,
@@ -29,23 +29,23 @@ module rqc_power_formal (
   // verilator lint_on UNUSEDSIGNAL
 
   rqc_power dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .core_rst_n  (core_rst_n),
-      .test_mode   (test_mode),
-      .gate_force  (gate_force),
-      .copy_busy   (copy_busy),
-      .lane_wake   (lane_wake),
-      .lane_busy   (lane_busy),
-      .lane_start  (lane_start),
-      .lmem_req    (lmem_req),
-      .lmem_sel    (lmem_sel),
-      .rb_pwr_req  (rb_pwr_req),
-      .rb_addr     (rb_addr),
-      .rb_pwr_ack  (rb_pwr_ack),
-      .rb_pwr_rdata(rb_pwr_rdata),
-      .lane_clk    (lane_clk),
-      .lane_en     (lane_en)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .core_rst_n    (core_rst_n),
+      .test_mode     (test_mode),
+      .gate_force    (gate_force),
+      .copy_busy     (copy_busy),
+      .lane_wake_next(lane_wake_next),
+      .lane_busy     (lane_busy),
+      .lane_start    (lane_start),
+      .lmem_req      (lmem_req),
+      .lmem_sel      (lmem_sel),
+      .rb_pwr_req    (rb_pwr_req),
+      .rb_addr       (rb_addr),
+      .rb_pwr_ack    (rb_pwr_ack),
+      .rb_pwr_rdata  (rb_pwr_rdata),
+      .lane_clk      (lane_clk),
+      .lane_en       (lane_en)
   );
 
   // Start in reset
@@ -92,13 +92,20 @@ module rqc_power_formal (
     end
   end
 
+  // Wake of the cycle, asked for a cycle ahead and dropped by either reset
+  logic [LANES-1:0] wake_reg;
+
+  always_ff @(posedge clk) begin
+    wake_reg <= (rst_n && core_rst_n) ? lane_wake_next : '0;
+  end
+
   // Flux lanes
   localparam logic [LANES-1:0] FLUX_LANES = LANES'({`RQC_NUM_FLUX{1'b1}}) << `RQC_LANE_FLUX0;
 
   // Gating safety
   always_ff @(posedge clk) begin
     if (started_reg) begin
-      a_wake : assert ((lane_wake & ~lane_en) == '0);
+      a_wake : assert ((wake_reg & ~lane_en) == '0);
       a_busy : assert ((lane_busy & ~lane_en) == '0);
       a_memory : assert (((request | request1_reg | request2_reg) & ~lane_en) == '0);
       a_reset : assert ((rst_n && core_rst_n) || lane_en == '1);

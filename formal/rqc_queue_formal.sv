@@ -20,6 +20,7 @@ module rqc_queue_formal (
   localparam int AGE_W = 3;
 
   logic                    s_ready;
+  logic                    s_spare;
   logic                    rel_valid;
   logic [`RQC_ENTRY_W-1:0] rel_entry;
 
@@ -38,6 +39,7 @@ module rqc_queue_formal (
       .s_valid   (s_valid),
       .s_entry   (s_entry),
       .s_ready   (s_ready),
+      .s_spare   (s_spare),
       .now_next  (now_next),
       .arm_room  (arm_room),
       .rel_valid (rel_valid),
@@ -92,6 +94,18 @@ module rqc_queue_formal (
     if (core_rst_n) assume (!s_valid || s_ready);
   end
 
+  // Ready as issue works it out a cycle early, from our ready, spare and
+  // release and its own write
+  logic ready_ahead_reg;
+
+  always_ff @(posedge clk) begin
+    if (!core_rst_n) begin
+      ready_ahead_reg <= 1'b0;
+    end else begin
+      ready_ahead_reg <= rel_valid || s_spare || (s_ready && !s_valid);
+    end
+  end
+
   // One tagged entry, chosen freely, with the count of entries ahead of it
   logic                    tag_valid_reg;
   logic [`RQC_ENTRY_W-1:0] tag_entry_reg;
@@ -128,6 +142,8 @@ module rqc_queue_formal (
       a_release_room : assert (!rel_valid || arm_room);
       a_depth : assert (held_reg <= COUNT_W'(DEPTH));
       a_ready_below_full : assert (after_reset_reg || s_ready == (held_reg < COUNT_W'(DEPTH)));
+      a_spare : assert (s_spare == (held_reg < COUNT_W'(DEPTH - 1)));
+      a_ready_ahead : assert (s_ready == ready_ahead_reg);
       a_tag_held : assert (!tag_valid_reg || tag_ahead_reg < held_reg);
       a_tag_in_order : assert (!tag_out || rel_entry == tag_entry_reg);
     end

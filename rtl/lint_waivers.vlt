@@ -73,11 +73,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_arm_stage.v" -match "*result_reg*"
 
 // Top level: outputs with no reader are left open. The XY accumulators are
 // only for readout, which uses the readout-drive ones, halt_pulse duplicates
-// ERR.HALT, and lane_en serves lanes that gate their chip selects from their
-// own state
+// ERR.HALT, lane_en serves lanes that gate their chip selects from their
+// own state, and the power manager registers the timeline's lane_wake_next
+// itself in place of the registered lane_wake
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*acc_out*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*halt_pulse*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*lane_en*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*'lane_wake'*"
 
 // The readout's shot parities stay open until the results unit takes them
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*res_*shot*"

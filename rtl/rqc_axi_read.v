@@ -3,7 +3,7 @@
 // AXI read engine of the host port
 //
 // We walk each read burst and issue one access a cycle to the beat's target.
-// CSR and RAM data come back one cycle after issue and lane memory data three
+// CSR and RAM data come back one cycle after issue and lane memory data four
 // cycles after, and a short slot pipeline carries each access's tag until its
 // data arrives. An access only issues when it cannot overtake an earlier one,
 // so R beats leave in order, and R FIFO credits are taken at issue so the
@@ -59,8 +59,10 @@ module rqc_axi_read #(
 
   localparam AR_W = ID_W + `RQC_AXI_ADDR_W + 8 + 3 + 2;
   localparam R_W = ID_W + 64 + 2 + 1;
-  localparam R_DEPTH = 5;
+  localparam R_DEPTH = 6;
   localparam CREDIT_W = 3;
+  localparam SLOTS = 4;
+  localparam FAR = SLOTS - 1;
 
   // Access sources
   localparam SRC_NONE = 3'd0;
@@ -175,20 +177,21 @@ module rqc_axi_read #(
   wire [1:0] part = !two_reads ? PART_WHOLE : (sub_reg ? PART_HI : PART_LO);
   wire word_sel = two_reads ? sub_reg : beat_addr[2];
 
-  // Slot pipeline: slot 0 is collected this cycle
-  reg [2:0] slot_valid_reg;
-  reg [2:0] slot_src_reg[0:2];
-  reg [1:0] slot_part_reg[0:2];
-  reg slot_half_reg[0:2];
-  reg [ID_W-1:0] slot_id_reg[0:2];
-  reg slot_last_reg[0:2];
-  reg [1:0] slot_resp_reg[0:2];
+  // Slot pipeline: slot 0 is collected this cycle, and a lane memory access
+  // enters at the far slot
+  reg [SLOTS-1:0] slot_valid_reg;
+  reg [2:0] slot_src_reg[0:FAR];
+  reg [1:0] slot_part_reg[0:FAR];
+  reg slot_half_reg[0:FAR];
+  reg [ID_W-1:0] slot_id_reg[0:FAR];
+  reg slot_last_reg[0:FAR];
+  reg [1:0] slot_resp_reg[0:FAR];
   reg [11:3] csr_addr_reg;
 
   reg [CREDIT_W-1:0] credits_reg;
   wire r_pop = s_axi_rvalid && s_axi_rready;
 
-  wire order_ok = (src == SRC_LMEM) || (!slot_valid_reg[1] && !slot_valid_reg[2]);
+  wire order_ok = (src == SRC_LMEM) || (slot_valid_reg[FAR:1] == {FAR{1'b0}});
   wire credit_ok = !final_read || (credits_reg != {CREDIT_W{1'b0}});
   wire issue_try = burst_active && order_ok && credit_ok;
 
@@ -238,15 +241,17 @@ module rqc_axi_read #(
   // Slot valid bits
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_valid_reg <= 3'b000;
+      slot_valid_reg <= {SLOTS{1'b0}};
     end else begin
-      slot_valid_reg[0] <= slot_issue_near || slot_valid_reg[1];
-      slot_valid_reg[1] <= slot_valid_reg[2];
-      slot_valid_reg[2] <= slot_issue_far;
+      slot_valid_reg[0]       <= slot_issue_near || slot_valid_reg[1];
+      slot_valid_reg[FAR-1:1] <= slot_valid_reg[FAR:2];
+      slot_valid_reg[FAR]     <= slot_issue_far;
     end
   end
 
   // Slot tags
+  integer slot;
+
   always @(posedge clk) begin
     if (slot_issue_near) begin
       slot_src_reg[0]  <= src;
@@ -264,19 +269,21 @@ module rqc_axi_read #(
       slot_last_reg[0] <= slot_last_reg[1];
       slot_resp_reg[0] <= slot_resp_reg[1];
     end
-    slot_src_reg[1]  <= slot_src_reg[2];
-    slot_part_reg[1] <= slot_part_reg[2];
-    slot_half_reg[1] <= slot_half_reg[2];
-    slot_id_reg[1]   <= slot_id_reg[2];
-    slot_last_reg[1] <= slot_last_reg[2];
-    slot_resp_reg[1] <= slot_resp_reg[2];
+    for (slot = 1; slot < FAR; slot = slot + 1) begin
+      slot_src_reg[slot]  <= slot_src_reg[slot+1];
+      slot_part_reg[slot] <= slot_part_reg[slot+1];
+      slot_half_reg[slot] <= slot_half_reg[slot+1];
+      slot_id_reg[slot]   <= slot_id_reg[slot+1];
+      slot_last_reg[slot] <= slot_last_reg[slot+1];
+      slot_resp_reg[slot] <= slot_resp_reg[slot+1];
+    end
     if (slot_issue_far) begin
-      slot_src_reg[2]  <= src;
-      slot_part_reg[2] <= part;
-      slot_half_reg[2] <= dec_lmem_half;
-      slot_id_reg[2]   <= burst_id_reg;
-      slot_last_reg[2] <= beat_last;
-      slot_resp_reg[2] <= issue_resp;
+      slot_src_reg[FAR]  <= src;
+      slot_part_reg[FAR] <= part;
+      slot_half_reg[FAR] <= dec_lmem_half;
+      slot_id_reg[FAR]   <= burst_id_reg;
+      slot_last_reg[FAR] <= beat_last;
+      slot_resp_reg[FAR] <= issue_resp;
     end
   end
 

@@ -38,6 +38,7 @@ module rqc_calib_bank #(
     output wire [                                       `RQC_OP_ENTRY_W-1:0] op_rd_data,
     // Active values
     output wire [                                     `RQC_NUM_TONES*32-1:0] tone_freq,
+    output wire                                                              tone_freq_load,
     output wire [                                     `RQC_NUM_TONES*16-1:0] tone_amp,
     output wire [                                      `RQC_NUM_FLUX*16-1:0] flux_scale,
     output wire [                                      `RQC_NUM_FLUX*16-1:0] flux_offset,
@@ -219,5 +220,8 @@ module rqc_calib_bank #(
   assign copy_busy         = copy_busy_reg;
   assign commit_done_pulse = done_pulse_reg;
   assign version           = version_reg;
+
+  // Receivers of tone_freq load it in the register copy cycle
+  assign tone_freq_load    = copy_first;
 
 endmodule

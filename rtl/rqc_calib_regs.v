@@ -4,10 +4,11 @@
 //
 // The host writes the shadow copy with byte strobes, and a copy strobe moves
 // the whole shadow copy into the active copy in one cycle. The active copy
-// drives the flat buses to the lanes. Both copies read back with the window
-// layout (TONE, FLUX, DISC at 8-byte offsets). Each shadow array and the
-// active copy sit behind a clock gate that opens only for their writes and
-// in reset.
+// drives the flat buses to the lanes, except that the tone frequencies run a
+// cycle ahead of it so that their receivers can register them. Both copies
+// read back with the window layout (TONE, FLUX, DISC at 8-byte offsets). Each
+// shadow array and the active copy sit behind a clock gate that opens only for
+// their writes and in reset.
 module rqc_calib_regs (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -100,6 +101,8 @@ module rqc_calib_regs (
       .gclk   (active_clk)
   );
 
+  wire [TONES*32-1:0] tone_freq_active;
+
   generate
     for (g = 0; g < TONES; g = g + 1) begin : g_tone
       always @(posedge tone_shadow_clk) begin
@@ -118,8 +121,12 @@ module rqc_calib_regs (
         end
       end
 
-      assign tone_freq[32*g+:32] = tone_active_reg[g][`RQC_CAL_TONE_FREQ];
-      assign tone_amp[16*g+:16]  = tone_active_reg[g][`RQC_CAL_TONE_AMP];
+      // In the copy cycle the frequency is already the shadow value that the
+      // active copy takes at the end of it
+      assign tone_freq_active[32*g+:32] = tone_active_reg[g][`RQC_CAL_TONE_FREQ];
+      assign tone_freq[32*g+:32] = copy ? tone_shadow_reg[g][`RQC_CAL_TONE_FREQ]
+          : tone_freq_active[32*g+:32];
+      assign tone_amp[16*g+:16] = tone_active_reg[g][`RQC_CAL_TONE_AMP];
     end
 
     for (g = 0; g < FLUX; g = g + 1) begin : g_flux

@@ -64,18 +64,24 @@ module rqc_calib_table (
   end
 
   // Copy sequencer
+  // The first copy cycle has a register of its own rather than a decode of
+  // the read pointer, because it selects the bank's frequency outputs and
+  // loads every active register.
   reg       reading_reg;
   reg [7:0] rd_ptr_reg;
   reg       writing_reg;
   reg [7:0] wr_ptr_reg;
+  reg       first_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reading_reg <= 1'b0;
       writing_reg <= 1'b0;
+      first_reg   <= 1'b0;
       rd_ptr_reg  <= 8'd0;
     end else begin
       writing_reg <= reading_reg;
+      first_reg   <= copy_start;
       if (copy_start) begin
         reading_reg <= 1'b1;
         rd_ptr_reg  <= 8'd0;
@@ -94,7 +100,7 @@ module rqc_calib_table (
     end
   end
 
-  assign copy_first = reading_reg && (rd_ptr_reg == 8'd0);
+  assign copy_first = first_reg;
   assign copy_last  = writing_reg && (wr_ptr_reg == 8'hff);
 
   // Shadow RAM: the copy and the host never meet, since host accesses wait

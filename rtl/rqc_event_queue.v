@@ -19,6 +19,7 @@ module rqc_event_queue #(
     input  wire                    s_valid,
     input  wire [`RQC_ENTRY_W-1:0] s_entry,
     output wire                    s_ready,
+    output wire                    s_spare,
     input  wire [ `RQC_TIME_W-3:0] now_next,
     input  wire                    arm_room,
     output wire                    rel_valid,
@@ -37,6 +38,7 @@ module rqc_event_queue #(
   localparam TIME_LSB = `RQC_PAYLOAD_W;
 
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH;
+  localparam [COUNT_W-1:0] SPARE_LIMIT = DEPTH - 1;
   localparam [DELTA_W-1:0] RELEASE_LEAD = `RQC_RELEASE_LEAD;
   localparam [DELTA_W-1:0] MIN_LEAD = `RQC_MIN_LEAD;
   localparam [DELTA_W-1:0] WAIT_BIAS = `RQC_ENTRY_LEAD + 1;
@@ -47,6 +49,7 @@ module rqc_event_queue #(
   reg [COUNT_W-1:0] ram_count_reg;
   reg [COUNT_W-1:0] occupancy_reg;
   reg ready_reg;
+  reg spare_reg;
 
   // Fetch and head stages
   reg fetch_valid_reg;
@@ -107,6 +110,10 @@ module rqc_event_queue #(
       .wr_data(s_entry)
   );
 
+  // Issue keeps a copy of ready and updates it from our ready, spare (at
+  // least two entries free) and the release of the cycle, so its handshake
+  // never waits for this register. Spare leaves reset set, as for an empty
+  // queue, while ready stays low for the first cycle.
   always @(posedge clk) begin
     if (!core_rst_n) begin
       wr_ptr_reg    <= {PTR_W{1'b0}};
@@ -114,6 +121,7 @@ module rqc_event_queue #(
       ram_count_reg <= {COUNT_W{1'b0}};
       occupancy_reg <= {COUNT_W{1'b0}};
       ready_reg     <= 1'b0;
+      spare_reg     <= 1'b1;
     end else begin
       if (s_valid) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
@@ -124,6 +132,7 @@ module rqc_event_queue #(
       ram_count_reg <= ram_count_next;
       occupancy_reg <= occupancy_next;
       ready_reg     <= occupancy_next != FULL_COUNT;
+      spare_reg     <= occupancy_next < SPARE_LIMIT;
     end
   end
 
@@ -226,6 +235,7 @@ module rqc_event_queue #(
   assign rel_wait  = (head_delta > WAIT_BIAS) ? head_delta[3:0] - WAIT_BIAS[3:0] : 4'd0;
   assign rel_late  = (time_late | head_order_late_reg) & ~head_is_marker;
   assign s_ready   = ready_reg;
+  assign s_spare   = spare_reg;
   assign idle_next = occupancy_next == {COUNT_W{1'b0}};
 
 endmodule

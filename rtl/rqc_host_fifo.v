@@ -2,7 +2,7 @@
 //
 // Entries stay where they were written and a read pointer picks the head, so
 // a late push or pop only reaches the pointers and the write enables, never
-// every stored bit. The FIFO is meant for two to five entries on the AXI
+// every stored bit. The FIFO is meant for two to six entries on the AXI
 // channels; s_ready is high whenever the FIFO will have room next cycle. The
 // entries sit behind a clock gate that opens for a push.
 module rqc_host_fifo #(

@@ -5,10 +5,12 @@
 // Envelope and weight RAMs are 128 bits wide with no write mask, so we merge
 // host beats into one holding register per window kind (tone envelope, flux
 // envelope, weight) and write the whole word when the beat with its high half
-// arrives. Reads go out on the same bus one at a time, and the data the lanes
-// return two cycles after the request is ORed here. A write beat always wins
-// the bus over a read in the same cycle. The holding registers and the bus
-// fields sit behind one clock gate that opens for a beat or a read request.
+// arrives. Reads go out on the same bus one at a time. The data the lanes
+// return two cycles after the request is ORed here and registered, so the read
+// engine sees it four cycles after the grant. A write beat always wins the
+// bus over a read in the same cycle. The holding registers and the bus fields
+// sit behind one clock gate that opens for a beat or a read request, and the
+// read data register behind one that opens when read data arrives.
 module rqc_host_lmem #(
     parameter TONE_LINES = 6
 ) (
@@ -125,6 +127,9 @@ module rqc_host_lmem #(
   assign lmem_wdata = wdata_reg;
 
   // Read data from every lane unit
+  // The lane outputs come from registers in other units, so we register their
+  // OR before any mux. That keeps the long wires from the lanes off the R
+  // channel logic.
   reg [DATA_W-1:0] rdata_or;
   integer l;
 
@@ -135,6 +140,37 @@ module rqc_host_lmem #(
     end
   end
 
-  assign rd_data = rdata_or;
+  reg read_sent_reg;
+  reg read_due_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_sent_reg <= 1'b0;
+      read_due_reg  <= 1'b0;
+    end else begin
+      read_sent_reg <= req_reg && !we_reg;
+      read_due_reg  <= read_sent_reg;
+    end
+  end
+
+  wire rdata_en = read_due_reg;
+  wire rdata_clk;
+
+  rqc_clock_gate u_rdata_gate (
+      .clk    (clk),
+      .en     (rdata_en),
+      .test_en(test_mode),
+      .gclk   (rdata_clk)
+  );
+
+  reg [DATA_W-1:0] rdata_reg;
+
+  always @(posedge rdata_clk) begin
+    if (read_due_reg) begin
+      rdata_reg <= rdata_or;
+    end
+  end
+
+  assign rd_data = rdata_reg;
 
 endmodule

@@ -38,6 +38,8 @@ module rqc_issue_expand (
     output wire [             `RQC_NUM_LANES-1:0] m_q_valid,
     output wire [`RQC_NUM_LANES*`RQC_ENTRY_W-1:0] m_q_entry,
     input  wire [             `RQC_NUM_LANES-1:0] m_q_ready,
+    input  wire [             `RQC_NUM_LANES-1:0] m_q_spare,
+    input  wire [             `RQC_NUM_LANES-1:0] m_q_release,
 
     // Record credits
     input  wire [5:0] credits_free,
@@ -188,7 +190,22 @@ module rqc_issue_expand (
 
   // ---------------------------------------------------------------- Handshakes
 
-  wire s3_fire = s3_valid_reg && !copy_busy && ((s3_lanes_reg & ~m_q_ready) == 0);
+  // Our own copy of each queue's ready, so the write decision starts at a
+  // register here and not at the timeline's. A queue is ready next cycle if
+  // it releases an entry now, has two entries or more free, or is ready and
+  // takes no write from us. That is exactly the queue's own next ready, and
+  // both leave reset low.
+  reg [`RQC_NUM_LANES-1:0] queue_ready_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      queue_ready_reg <= {`RQC_NUM_LANES{1'b0}};
+    end else begin
+      queue_ready_reg <= m_q_release | m_q_spare | (m_q_ready & ~m_q_valid);
+    end
+  end
+
+  wire s3_fire = s3_valid_reg && !copy_busy && ((s3_lanes_reg & ~queue_ready_reg) == 0);
   wire s3_free = !s3_valid_reg || s3_fire;
   wire s2_step = s2_valid_reg && !copy_busy && (!step_emits || s3_free);
   wire s2_load = s_valid && s_ready;

@@ -6,7 +6,8 @@
 // the lane reports busy, for three cycles from a host access to its memories,
 // during either reset, while a commit copy runs (flux lanes, which hold the
 // offset on their outputs) and while GATE_FORCE is set. The enable is a plain
-// OR of registered inputs, so a request opens the gate in its own cycle.
+// OR of registered inputs, so a request opens the gate in its own cycle. The
+// timeline hands us the wake a cycle early, and we register it here.
 module rqc_power (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -14,7 +15,7 @@ module rqc_power (
     input  wire                       test_mode,
     input  wire                       gate_force,
     input  wire                       copy_busy,
-    input  wire [ `RQC_NUM_LANES-1:0] lane_wake,
+    input  wire [ `RQC_NUM_LANES-1:0] lane_wake_next,
     input  wire [ `RQC_NUM_LANES-1:0] lane_busy,
     input  wire [ `RQC_NUM_LANES-1:0] lane_start,
     input  wire                       lmem_req,
@@ -85,11 +86,25 @@ module rqc_power (
     end
   end
 
+  // Wake of the cycle, cleared by either reset like the timeline's own copy
+  reg [LANES-1:0] wake_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !core_rst_n) begin
+      wake_reg <= {LANES{1'b0}};
+    end else begin
+      wake_reg <= lane_wake_next;
+    end
+  end
+
   // Enables
-  wire reset_open = ~rst_n | ~core_rst_n;
-  wire [LANES-1:0] enable = lane_wake | lane_busy | mem_request | mem_hold1_reg |
-                            mem_hold2_reg | (FLUX_LANES & {LANES{copy_busy}}) |
-                            {LANES{reset_open | gate_force}};
+  // The activity counters are held in reset while rst_n is low, so they count
+  // open_lanes, which leaves that term out. That keeps the reset fan-out off
+  // their carry chains.
+  wire [LANES-1:0] open_lanes = wake_reg | lane_busy | mem_request | mem_hold1_reg |
+                                mem_hold2_reg | (FLUX_LANES & {LANES{copy_busy}}) |
+                                {LANES{~core_rst_n | gate_force}};
+  wire [LANES-1:0] enable = open_lanes | {LANES{~rst_n}};
 
   genvar n;
   generate
@@ -114,7 +129,7 @@ module rqc_power (
       .clk      (clk),
       .rst_n    (rst_n),
       .test_mode(test_mode),
-      .low_inc  (enable | {LANES{test_mode}}),
+      .low_inc  (open_lanes | {LANES{test_mode}}),
       .high_inc (lane_start),
       .rb_req   (rb_pwr_req),
       .rb_addr  (rb_addr),

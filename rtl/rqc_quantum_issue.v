@@ -30,6 +30,8 @@ module rqc_quantum_issue (
     output wire [             `RQC_NUM_LANES-1:0] m_q_valid,
     output wire [`RQC_NUM_LANES*`RQC_ENTRY_W-1:0] m_q_entry,
     input  wire [             `RQC_NUM_LANES-1:0] m_q_ready,
+    input  wire [             `RQC_NUM_LANES-1:0] m_q_spare,
+    input  wire [             `RQC_NUM_LANES-1:0] m_q_release,
 
     // Control
     input  wire                                  run_pulse,
@@ -469,6 +471,8 @@ module rqc_quantum_issue (
       .m_q_valid   (m_q_valid),
       .m_q_entry   (m_q_entry),
       .m_q_ready   (m_q_ready),
+      .m_q_spare   (m_q_spare),
+      .m_q_release (m_q_release),
       .credits_free(credits_free),
       .credit_take (credit_take),
       .record_drop (record_drop),

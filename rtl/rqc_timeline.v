@@ -23,6 +23,8 @@ module rqc_timeline #(
     input  wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] s_q_valid,
     input  wire [(XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)*`RQC_ENTRY_W-1:0] s_q_entry,
     output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] s_q_ready,
+    output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] s_q_spare,
+    output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] s_q_release,
     // Time
     input  wire                                                                sync_in,
     input  wire                                                                sync_arm,
@@ -64,6 +66,7 @@ module rqc_timeline #(
     output wire [             (ACQ_LINES*`RQC_RO_TONES)*`RQC_WIN_CYCLES_W-1:0] win_delay,
     output wire [                                               ACQ_LINES-1:0] marker_valid,
     // Power and status
+    output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] lane_wake_next,
     output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] lane_wake,
     output wire [             (XY_LINES+RO_LINES+FLUX_CHANNELS+ACQ_LINES)-1:0] lane_start,
     output wire                                                                timeline_empty,
@@ -159,6 +162,7 @@ module rqc_timeline #(
           .s_valid   (s_q_valid[n]),
           .s_entry   (s_q_entry[n*`RQC_ENTRY_W+:`RQC_ENTRY_W]),
           .s_ready   (s_q_ready[n]),
+          .s_spare   (s_q_spare[n]),
           .now_next  (now_next),
           .arm_room  (arm_room),
           .rel_valid (rel_valid),
@@ -168,6 +172,7 @@ module rqc_timeline #(
           .idle_next (queue_idle[n])
       );
 
+      assign s_q_release[n] = rel_valid;
       assign late_event[n] = rel_valid & rel_late;
       assign late_time[n*`RQC_TIME_W+:`RQC_TIME_W] = rel_entry[`RQC_ENTRY_W-1:TIME_LSB];
 
@@ -226,6 +231,8 @@ module rqc_timeline #(
       );
 
       // Wake and start flags, registered with the lane inputs
+      // The power manager registers the wake itself from lane_wake_next, so
+      // its gate enables start at its own flops.
       reg     presents;
       reg     starts;
       reg     lane_wake_reg;
@@ -269,6 +276,7 @@ module rqc_timeline #(
         end
       end
 
+      assign lane_wake_next[n]        = presents;
       assign lane_wake[n]             = lane_wake_reg;
       assign lane_start[n]            = lane_start_reg;
       assign unresolved_count[n*4+:4] = unresolved_count_reg;
@@ -519,6 +527,8 @@ module rqc_timeline #(
 
   assign late_info = late_info_reg;
 
+  // SYNC_DONE reaches the host port on sync_done_pulse alone, so its bit
+  // stays clear here
   reg [`RQC_ERR_W-1:0] err_bits;
   always @(*) begin
     err_bits                        = {`RQC_ERR_W{1'b0}};
@@ -526,7 +536,6 @@ module rqc_timeline #(
     err_bits[`RQC_ERR_UNRESOLVED]   = unresolved_set_reg;
     err_bits[`RQC_ERR_REPLACED]     = replaced_set_reg;
     err_bits[`RQC_ERR_WINDOW_GAP]   = gap_set_reg;
-    err_bits[`RQC_ERR_SYNC_DONE]    = sync_done_pulse;
     err_bits[`RQC_ERR_SYNC_IGNORED] = sync_ignored_pulse;
   end
 

@@ -1,3 +1,4 @@
+rtl/rqc_clock_gate.v
 rtl/rqc_ram_sp.v
 rtl/rqc_sincos_rom.v
 rtl/rqc_sincos.v

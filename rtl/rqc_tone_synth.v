@@ -4,7 +4,9 @@
 // of its tone 0. Phase accumulators run on the ungated clock; everything from
 // the envelope read to the DAC register runs on the lane clock, eight cycles
 // from the event to the first sample at the port. Each tone has its own
-// player and phase path, and the mixer sums the tones into the DAC word.
+// player and phase path, and the mixer sums the tones into the DAC word. The
+// calibration bank shows a new frequency a cycle before it is active, and we
+// register it here once.
 module rqc_tone_synth #(
     parameter TONES     = 4,
     parameter TONE_BASE = 0
@@ -13,6 +15,7 @@ module rqc_tone_synth #(
     input  wire                lane_clk,
     input  wire                rst_n,
     input  wire                core_rst_n,
+    input  wire                test_mode,
     input  wire                sync_clear_pulse,
     // events
     input  wire [   TONES-1:0] tone_pulse_valid,
@@ -25,6 +28,7 @@ module rqc_tone_synth #(
     input  wire [TONES*64-1:0] tone_phase_inc,
     // calibration
     input  wire [TONES*32-1:0] tone_freq,
+    input  wire                tone_freq_load,
     input  wire [TONES*16-1:0] tone_amp,
     // lane memory bus
     input  wire                lmem_req,
@@ -56,6 +60,28 @@ module rqc_tone_synth #(
   wire [TONES*POSITIONS*TRIG_W-1:0] cos;
   wire                              mix_active;
 
+  // Active frequencies
+  // Like the calibration bank's own copy, this one is reset by rst_n alone
+  // and keeps its value through a core reset.
+  wire                              freq_en = tone_freq_load | ~rst_n;
+  wire                              freq_clk;
+  reg  [              TONES*32-1:0] freq_reg;
+
+  rqc_clock_gate u_freq_gate (
+      .clk    (clk),
+      .en     (freq_en),
+      .test_en(test_mode),
+      .gclk   (freq_clk)
+  );
+
+  always @(posedge freq_clk) begin
+    if (!rst_n) begin
+      freq_reg <= {TONES * 32{1'b0}};
+    end else if (tone_freq_load) begin
+      freq_reg <= tone_freq;
+    end
+  end
+
   genvar tone;
   generate
     for (tone = 0; tone < TONES; tone = tone + 1) begin : g_tone
@@ -66,7 +92,7 @@ module rqc_tone_synth #(
           .clk             (clk),
           .rst_n           (rst_n),
           .sync_clear_pulse(sync_clear_pulse),
-          .freq            (tone_freq[tone*32+:32]),
+          .freq            (freq_reg[tone*32+:32]),
           .acc             (acc_out[tone*32+:32])
       );
 
@@ -104,7 +130,7 @@ module rqc_tone_synth #(
           .phase_valid (tone_phase_valid[tone]),
           .phase_inc   (tone_phase_inc[tone*64+:64]),
           .acc         (acc_out[tone*32+:32]),
-          .freq        (tone_freq[tone*32+:32]),
+          .freq        (freq_reg[tone*32+:32]),
           .sample_live (sample_live),
           .phase_enable(phase_enable),
           .sin         (sin[tone*POSITIONS*TRIG_W+:POSITIONS*TRIG_W]),

@@ -150,6 +150,7 @@ module rqc_top #(
   wire [                                                     7:0] op_rd_addr;
   wire [                                     `RQC_OP_ENTRY_W-1:0] op_rd_data;
   wire [                                   `RQC_NUM_TONES*32-1:0] tone_freq;
+  wire                                                            tone_freq_load;
   wire [                                   `RQC_NUM_TONES*16-1:0] tone_amp;
   wire [                                    `RQC_NUM_FLUX*16-1:0] flux_scale;
   wire [                                    `RQC_NUM_FLUX*16-1:0] flux_offset;
@@ -179,6 +180,8 @@ module rqc_top #(
   wire [                                      `RQC_NUM_LANES-1:0] q_valid;
   wire [                         `RQC_NUM_LANES*`RQC_ENTRY_W-1:0] q_entry;
   wire [                                      `RQC_NUM_LANES-1:0] q_ready;
+  wire [                                      `RQC_NUM_LANES-1:0] q_spare;
+  wire [                                      `RQC_NUM_LANES-1:0] q_release;
 
   // Timeline
   wire [                                         `RQC_TIME_W-1:0] timebase;
@@ -186,7 +189,7 @@ module rqc_top #(
   wire                                                            sync_done_pulse;
   wire                                                            timeline_empty;
   wire [                                                    52:0] late_info;
-  wire [                                      `RQC_NUM_LANES-1:0] lane_wake;
+  wire [                                      `RQC_NUM_LANES-1:0] lane_wake_next;
   wire [                                      `RQC_NUM_LANES-1:0] lane_start;
   wire [                                      `RQC_NUM_TONES-1:0] tone_pulse_valid;
   wire [                                    `RQC_NUM_TONES*2-1:0] tone_pulse_pos;
@@ -432,6 +435,7 @@ module rqc_top #(
       .op_rd_addr       (op_rd_addr),
       .op_rd_data       (op_rd_data),
       .tone_freq        (tone_freq),
+      .tone_freq_load   (tone_freq_load),
       .tone_amp         (tone_amp),
       .flux_scale       (flux_scale),
       .flux_offset      (flux_offset),
@@ -495,6 +499,8 @@ module rqc_top #(
       .m_q_valid     (q_valid),
       .m_q_entry     (q_entry),
       .m_q_ready     (q_ready),
+      .m_q_spare     (q_spare),
+      .m_q_release   (q_release),
       .run_pulse     (run_pulse),
       .timebase      (timebase),
       .copy_busy     (copy_busy),
@@ -523,6 +529,8 @@ module rqc_top #(
       .s_q_valid       (q_valid),
       .s_q_entry       (q_entry),
       .s_q_ready       (q_ready),
+      .s_q_spare       (q_spare),
+      .s_q_release     (q_release),
       .sync_in         (sync_in),
       .sync_arm        (sync_arm),
       .epoch           (epoch),
@@ -558,7 +566,8 @@ module rqc_top #(
       .win_time        (win_time),
       .win_delay       (win_delay),
       .marker_valid    (marker_valid),
-      .lane_wake       (lane_wake),
+      .lane_wake_next  (lane_wake_next),
+      .lane_wake       (),
       .lane_start      (lane_start),
       .timeline_empty  (timeline_empty),
       .late_info       (late_info),
@@ -586,6 +595,7 @@ module rqc_top #(
           .lane_clk        (lane_clk[`RQC_LANE_XY0+line]),
           .rst_n           (rst_n),
           .core_rst_n      (core_rst_n),
+          .test_mode       (test_mode_reg),
           .sync_clear_pulse(sync_clear_pulse),
           .tone_pulse_valid(tone_pulse_valid[TB+:XY_TONES]),
           .tone_pulse_pos  (tone_pulse_pos[TB*2+:XY_TONES*2]),
@@ -596,6 +606,7 @@ module rqc_top #(
           .tone_phase_valid(tone_phase_valid[TB+:XY_TONES]),
           .tone_phase_inc  (tone_phase_inc[TB*64+:XY_TONES*64]),
           .tone_freq       (tone_freq[TB*32+:XY_TONES*32]),
+          .tone_freq_load  (tone_freq_load),
           .tone_amp        (tone_amp[TB*16+:XY_TONES*16]),
           .lmem_req        (lmem_req),
           .lmem_we         (lmem_we),
@@ -624,6 +635,7 @@ module rqc_top #(
           .lane_clk        (lane_clk[`RQC_LANE_RO0+line]),
           .rst_n           (rst_n),
           .core_rst_n      (core_rst_n),
+          .test_mode       (test_mode_reg),
           .sync_clear_pulse(sync_clear_pulse),
           .tone_pulse_valid(tone_pulse_valid[TB+:RO_TONES]),
           .tone_pulse_pos  (tone_pulse_pos[TB*2+:RO_TONES*2]),
@@ -634,6 +646,7 @@ module rqc_top #(
           .tone_phase_valid(tone_phase_valid[TB+:RO_TONES]),
           .tone_phase_inc  (tone_phase_inc[TB*64+:RO_TONES*64]),
           .tone_freq       (tone_freq[TB*32+:RO_TONES*32]),
+          .tone_freq_load  (tone_freq_load),
           .tone_amp        (tone_amp[TB*16+:RO_TONES*16]),
           .lmem_req        (lmem_req),
           .lmem_we         (lmem_we),
@@ -895,23 +908,23 @@ module rqc_top #(
 
   // Power manager
   rqc_power u_power (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .core_rst_n  (core_rst_n),
-      .test_mode   (test_mode_reg),
-      .gate_force  (gate_force),
-      .copy_busy   (copy_busy),
-      .lane_wake   (lane_wake),
-      .lane_busy   (power_busy),
-      .lane_start  (lane_start),
-      .lmem_req    (lmem_req),
-      .lmem_sel    (lmem_sel),
-      .rb_pwr_req  (rb_pwr_req),
-      .rb_addr     (rb_addr),
-      .rb_pwr_ack  (rb_pwr_ack),
-      .rb_pwr_rdata(rb_pwr_rdata),
-      .lane_clk    (lane_clk),
-      .lane_en     ()
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .core_rst_n    (core_rst_n),
+      .test_mode     (test_mode_reg),
+      .gate_force    (gate_force),
+      .copy_busy     (copy_busy),
+      .lane_wake_next(lane_wake_next),
+      .lane_busy     (power_busy),
+      .lane_start    (lane_start),
+      .lmem_req      (lmem_req),
+      .lmem_sel      (lmem_sel),
+      .rb_pwr_req    (rb_pwr_req),
+      .rb_addr       (rb_addr),
+      .rb_pwr_ack    (rb_pwr_ack),
+      .rb_pwr_rdata  (rb_pwr_rdata),
+      .lane_clk      (lane_clk),
+      .lane_en       ()
   );
 
 endmodule

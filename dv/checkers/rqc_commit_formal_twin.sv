@@ -19,6 +19,9 @@ module rqc_commit_formal_twin #(
     input logic                       commit_done_pulse,
     input logic [               15:0] version,
     input logic [             3071:0] active_values,
+    input logic [             1023:0] tone_freq,
+    input logic [             1023:0] tone_freq_active,
+    input logic                       tone_freq_load,
     input logic                       active_write,
     input logic [                7:0] active_addr,
     input logic                       shadow_write,
@@ -72,6 +75,7 @@ module rqc_commit_formal_twin #(
   logic running_before;
   logic [15:0] version_before;
   logic [3071:0] active_before;
+  logic [1023:0] freq_before;
   logic [FILTER_W-1:0] filter_before;
   logic [FILTER_CHANNELS-1:0] dirty_before;
   logic [FILTER_CHANNELS-1:0] dirty_at_start;
@@ -84,6 +88,7 @@ module rqc_commit_formal_twin #(
     running_before <= rst_n;
     version_before <= version;
     active_before  <= active_values;
+    freq_before    <= tone_freq;
     filter_before  <= filter_values;
     dirty_before   <= dirty_now;
     busy_before    <= copy_busy;
@@ -173,6 +178,17 @@ module rqc_commit_formal_twin #(
       running_before && active_values != active_before |-> copy_index == 9'd2)
   else $error("active registers changed outside the copy's first cycle");
 
+  // The frequency output leads the active registers by one cycle
+  a_frequency_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      running_before |-> tone_freq_active == freq_before)
+  else $error("active frequencies differ from the frequency output of the cycle before");
+
+  a_frequency_load :
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
+      tone_freq_load == (copy_index == 9'd1))
+  else $error("tone_freq_load outside the copy's first cycle");
+
   a_table_sweep :
   assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       copy_start |=> active_write [* ENTRIES] ##1 !active_write)
@@ -241,7 +257,12 @@ bind rqc_calib_bank rqc_commit_formal_twin #(
     .copy_busy(copy_busy),
     .commit_done_pulse(commit_done_pulse),
     .version(version),
-    .active_values({tone_freq, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr}),
+    .active_values({
+      u_regs.tone_freq_active, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr
+    }),
+    .tone_freq(tone_freq),
+    .tone_freq_active(u_regs.tone_freq_active),
+    .tone_freq_load(tone_freq_load),
     .active_write(u_table.u_active_ram.cs && u_table.u_active_ram.we),
     .active_addr(u_table.u_active_ram.addr),
     .shadow_write(u_regs.wr_en || (u_table.u_shadow_ram.cs && u_table.u_shadow_ram.we)),

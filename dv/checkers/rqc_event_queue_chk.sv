@@ -8,6 +8,7 @@ module rqc_event_queue_chk #(
     input logic         s_valid,
     input logic [127:0] s_entry,
     input logic         s_ready,
+    input logic         s_spare,
     input logic [ 45:0] now_next,
     input logic         arm_room,
     input logic         rel_valid,
@@ -49,6 +50,11 @@ module rqc_event_queue_chk #(
       a_ready_tracks_depth :
       assert (s_ready == (held_entry.size() < DEPTH) || cycle_count == 0)
       else $error("s_ready %0d with %0d entries held", s_ready, held_entry.size());
+
+      // Spare exactly while two entries or more are free
+      a_spare_tracks_depth :
+      assert (s_spare == (held_entry.size() < DEPTH - 1))
+      else $error("s_spare %0d with %0d entries held", s_spare, held_entry.size());
 
       if (rel_valid) begin
         a_release_window :
@@ -117,6 +123,7 @@ bind rqc_event_queue rqc_event_queue_chk #(
     .s_valid   (s_valid),
     .s_entry   (s_entry),
     .s_ready   (s_ready),
+    .s_spare   (s_spare),
     .now_next  (now_next),
     .arm_room  (arm_room),
     .rel_valid (rel_valid),

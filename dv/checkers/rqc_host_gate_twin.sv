@@ -27,6 +27,18 @@ bind rqc_host_lmem rqc_gate_group_chk #(
     .words    ('{{hold_tone_reg, hold_flux_reg, hold_weight_reg, sel_reg, addr_reg, wdata_reg}})
 );
 
+bind rqc_host_lmem rqc_gate_group_chk #(
+    .WIDTH(`RQC_LMEM_DATA_W)
+) u_rdata_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (rdata_en),
+    .gclk     (rdata_clk),
+    .request  (read_due_reg),
+    .words    ('{rdata_reg})
+);
+
 bind rqc_host_regbus rqc_gate_group_chk #(
     .WIDTH(`RQC_AXI_ADDR_W - 3 + 64 + 8)
 ) u_field_gate_twin (

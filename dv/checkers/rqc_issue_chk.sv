@@ -11,6 +11,7 @@ module rqc_issue_chk (
     input wire                      s_qi_ready,
     input wire [`RQC_NUM_LANES-1:0] m_q_valid,
     input wire [`RQC_NUM_LANES-1:0] m_q_ready,
+    input wire [`RQC_NUM_LANES-1:0] queue_ready,
     input wire [`RQC_NUM_LANES-1:0] step_lanes,
     input wire                      op_rd_en,
     input wire                      run_pulse,
@@ -59,6 +60,15 @@ module rqc_issue_chk (
 
   assert property (@(posedge clk) disable iff (in_reset) m_q_valid != 0 |-> m_q_valid == step_lanes)
   else $error("a step was written in part");
+
+  // Our copy of the queues' ready matches theirs from the second cycle after
+  // a reset, the first in which a queue can take a write
+  logic after_reset;
+
+  always_ff @(posedge clk) after_reset <= in_reset;
+
+  assert property (@(posedge clk) disable iff (in_reset) !after_reset |-> queue_ready == m_q_ready)
+  else $error("ready copy %h against the queues' ready %h", queue_ready, m_q_ready);
 
   // Cursor never moves back except when the RUN cursor is loaded
   assert property (@(posedge clk) disable iff (in_reset) !run_load |=> cursor >= $past(cursor))
@@ -117,6 +127,7 @@ bind rqc_quantum_issue rqc_issue_chk u_issue_chk (
     .s_qi_ready     (s_qi_ready),
     .m_q_valid      (m_q_valid),
     .m_q_ready      (m_q_ready),
+    .queue_ready    (u_expand.queue_ready_reg),
     .step_lanes     (u_expand.s3_lanes_reg),
     .op_rd_en       (op_rd_en),
     .run_pulse      (run_pulse),

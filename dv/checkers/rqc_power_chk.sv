@@ -5,7 +5,7 @@ module rqc_power_chk (
     input logic        core_rst_n,
     input logic        gate_force,
     input logic        copy_busy,
-    input logic [23:0] lane_wake,
+    input logic [23:0] lane_wake_next,
     input logic [23:0] lane_busy,
     input logic        lmem_req,
     input logic [ 6:0] lmem_sel,
@@ -24,6 +24,13 @@ module rqc_power_chk (
     if (sel < 96) return 22 + (sel - 80) / 8;
     return -1;
   endfunction
+
+  // The timeline asks for the wake a cycle ahead, and either reset drops it
+  logic [23:0] lane_wake;
+
+  always_ff @(posedge clk) begin
+    lane_wake <= (rst_n && core_rst_n) ? lane_wake_next : '0;
+  end
 
   // Never gated while an event is presented or the lane is busy
   a_wake_opens :
@@ -64,16 +71,16 @@ module rqc_power_chk (
 endmodule
 
 bind rqc_power rqc_power_chk u_power_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .core_rst_n(core_rst_n),
-    .gate_force(gate_force),
-    .copy_busy (copy_busy),
-    .lane_wake (lane_wake),
-    .lane_busy (lane_busy),
-    .lmem_req  (lmem_req),
-    .lmem_sel  (lmem_sel),
-    .lane_en   (lane_en),
-    .rb_pwr_req(rb_pwr_req),
-    .rb_pwr_ack(rb_pwr_ack)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .core_rst_n    (core_rst_n),
+    .gate_force    (gate_force),
+    .copy_busy     (copy_busy),
+    .lane_wake_next(lane_wake_next),
+    .lane_busy     (lane_busy),
+    .lmem_req      (lmem_req),
+    .lmem_sel      (lmem_sel),
+    .lane_en       (lane_en),
+    .rb_pwr_req    (rb_pwr_req),
+    .rb_pwr_ack    (rb_pwr_ack)
 );

@@ -5,7 +5,7 @@ module rqc_power_cover (
     input logic        core_rst_n,
     input logic        test_mode,
     input logic        gate_force,
-    input logic [23:0] lane_wake,
+    input logic [23:0] lane_wake_next,
     input logic [23:0] lane_busy,
     input logic [23:0] lane_start,
     input logic        lmem_req,
@@ -22,9 +22,14 @@ module rqc_power_cover (
     return -1;
   endfunction
 
+  // Wake of the cycle and of the cycle before
+  logic [23:0] lane_wake;
   logic [23:0] wake_before;
 
-  always_ff @(posedge clk) wake_before <= lane_wake;
+  always_ff @(posedge clk) begin
+    lane_wake   <= (rst_n && core_rst_n) ? lane_wake_next : '0;
+    wake_before <= lane_wake;
+  end
 
   cp_power_event_inside_wake :
   cover property (@(posedge clk) rst_n && core_rst_n && |(lane_start & ~wake_before));
@@ -52,15 +57,15 @@ module rqc_power_cover (
 endmodule
 
 bind rqc_power rqc_power_cover u_power_cover (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .core_rst_n(core_rst_n),
-    .test_mode (test_mode),
-    .gate_force(gate_force),
-    .lane_wake (lane_wake),
-    .lane_busy (lane_busy),
-    .lane_start(lane_start),
-    .lmem_req  (lmem_req),
-    .lmem_sel  (lmem_sel),
-    .lane_en   (lane_en)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .core_rst_n    (core_rst_n),
+    .test_mode     (test_mode),
+    .gate_force    (gate_force),
+    .lane_wake_next(lane_wake_next),
+    .lane_busy     (lane_busy),
+    .lane_start    (lane_start),
+    .lmem_req      (lmem_req),
+    .lmem_sel      (lmem_sel),
+    .lane_en       (lane_en)
 );

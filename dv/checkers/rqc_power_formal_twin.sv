@@ -6,7 +6,7 @@ module rqc_power_formal_twin (
     input logic        test_mode,
     input logic        gate_force,
     input logic        copy_busy,
-    input logic [23:0] lane_wake,
+    input logic [23:0] lane_wake_next,
     input logic [23:0] lane_busy,
     input logic        lmem_req,
     input logic [ 6:0] lmem_sel,
@@ -62,6 +62,13 @@ module rqc_power_formal_twin (
       request1 <= request_lanes;
       request2 <= request1;
     end
+  end
+
+  // Wake of the cycle, asked for a cycle ahead and dropped by either reset
+  logic [LANES-1:0] lane_wake;
+
+  always @(posedge clk) begin
+    lane_wake <= (rst_n && core_rst_n) ? lane_wake_next : '0;
   end
 
   // Gated edges on each lane clock, as one toggle per lane
@@ -122,16 +129,16 @@ module rqc_power_formal_twin (
 endmodule
 
 bind rqc_power rqc_power_formal_twin u_power_formal_twin (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .core_rst_n(core_rst_n),
-    .test_mode (test_mode),
-    .gate_force(gate_force),
-    .copy_busy (copy_busy),
-    .lane_wake (lane_wake),
-    .lane_busy (lane_busy),
-    .lmem_req  (lmem_req),
-    .lmem_sel  (lmem_sel),
-    .lane_clk  (lane_clk),
-    .lane_en   (lane_en)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .core_rst_n    (core_rst_n),
+    .test_mode     (test_mode),
+    .gate_force    (gate_force),
+    .copy_busy     (copy_busy),
+    .lane_wake_next(lane_wake_next),
+    .lane_busy     (lane_busy),
+    .lmem_req      (lmem_req),
+    .lmem_sel      (lmem_sel),
+    .lane_clk      (lane_clk),
+    .lane_en       (lane_en)
 );

@@ -8,6 +8,7 @@ module rqc_queue_formal_twin #(
     input logic         s_valid,
     input logic [127:0] s_entry,
     input logic         s_ready,
+    input logic         s_spare,
     input logic [ 45:0] now_next,
     input logic         arm_room,
     input logic         rel_valid,
@@ -32,6 +33,17 @@ module rqc_queue_formal_twin #(
       held <= '0;
     end else begin
       held <= held + 6'(s_valid) - 6'(rel_valid);
+    end
+  end
+
+  // Ready as issue works it out a cycle early
+  logic ready_ahead;
+
+  always_ff @(posedge clk) begin
+    if (!core_rst_n) begin
+      ready_ahead <= 1'b0;
+    end else begin
+      ready_ahead <= rel_valid || s_spare || (s_ready && !s_valid);
     end
   end
 
@@ -147,6 +159,14 @@ module rqc_queue_formal_twin #(
       running_before |-> s_ready == (held < 6'(DEPTH)))
   else $error("s_ready %0d with %0d entries held", s_ready, held);
 
+  a_spare :
+  assert property (@(posedge clk) disable iff (!core_rst_n) s_spare == (held < 6'(DEPTH - 1)))
+  else $error("s_spare %0d with %0d entries held", s_spare, held);
+
+  a_ready_ahead :
+  assert property (@(posedge clk) disable iff (!core_rst_n) s_ready == ready_ahead)
+  else $error("s_ready %0d against the ready worked out a cycle early %0d", s_ready, ready_ahead);
+
   a_tag_held :
   assert property (@(posedge clk) disable iff (!core_rst_n) tag_valid |-> tag_ahead < held)
   else $error("tagged entry lost");
@@ -181,6 +201,7 @@ bind rqc_event_queue rqc_queue_formal_twin #(
     .s_valid   (s_valid),
     .s_entry   (s_entry),
     .s_ready   (s_ready),
+    .s_spare   (s_spare),
     .now_next  (now_next),
     .arm_room  (arm_room),
     .rel_valid (rel_valid),

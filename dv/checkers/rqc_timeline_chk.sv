@@ -5,6 +5,8 @@ module rqc_timeline_chk (
     input logic          core_rst_n,
     input logic [  23:0] s_q_valid,
     input logic [  23:0] s_q_ready,
+    input logic [  23:0] s_q_spare,
+    input logic [  23:0] s_q_release,
     input logic [  47:0] epoch,
     input logic [  47:0] timebase,
     input logic          sync_clear_pulse,
@@ -17,6 +19,7 @@ module rqc_timeline_chk (
     input logic [  15:0] win_first,
     input logic [ 127:0] win_mask,
     input logic [   1:0] marker_valid,
+    input logic [  23:0] lane_wake_next,
     input logic [  23:0] lane_wake,
     input logic [  23:0] lane_start,
     input logic          timeline_empty,
@@ -66,9 +69,10 @@ module rqc_timeline_chk (
   ), 2'b00})
   else $error("SYNC did not load the epoch");
 
+  // SYNC_DONE leaves on sync_done_pulse alone
   a_sync_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sync_done_pulse == sync_clear_pulse && sync_done_pulse == err_set[ERR_SYNC_DONE])
+    sync_done_pulse == sync_clear_pulse && !err_set[ERR_SYNC_DONE])
   else $error("SYNC pulses disagree");
 
   // Wake exactly while the lane inputs carry an event
@@ -79,6 +83,29 @@ module rqc_timeline_chk (
   a_start_matches :
   assert property (@(posedge clk) disable iff (!rst_n) lane_start == starts)
   else $error("lane_start %h against started pulses and windows %h", lane_start, starts);
+
+  // The next wake and the next ready, worked out a cycle early the way the
+  // power manager and issue do it
+  logic [23:0] wake_ahead;
+  logic [23:0] ready_ahead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !core_rst_n) begin
+      wake_ahead  <= '0;
+      ready_ahead <= '0;
+    end else begin
+      wake_ahead  <= lane_wake_next;
+      ready_ahead <= s_q_release | s_q_spare | (s_q_ready & ~s_q_valid);
+    end
+  end
+
+  a_wake_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) lane_wake == wake_ahead)
+  else $error("lane_wake %h against lane_wake_next of the cycle before %h", lane_wake, wake_ahead);
+
+  a_ready_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n) s_q_ready == ready_ahead)
+  else $error("s_q_ready %h against the ready worked out a cycle early %h", s_q_ready, ready_ahead);
 
   // Zero increments where no phase update falls
   for (genvar t = 0; t < 32; t++) begin : g_phase_zero
@@ -127,6 +154,8 @@ bind rqc_timeline rqc_timeline_chk u_timeline_chk (
     .core_rst_n      (core_rst_n),
     .s_q_valid       (s_q_valid),
     .s_q_ready       (s_q_ready),
+    .s_q_spare       (s_q_spare),
+    .s_q_release     (s_q_release),
     .epoch           (epoch),
     .timebase        (timebase),
     .sync_clear_pulse(sync_clear_pulse),
@@ -139,6 +168,7 @@ bind rqc_timeline rqc_timeline_chk u_timeline_chk (
     .win_first       (win_first),
     .win_mask        (win_mask),
     .marker_valid    (marker_valid),
+    .lane_wake_next  (lane_wake_next),
     .lane_wake       (lane_wake),
     .lane_start      (lane_start),
     .timeline_empty  (timeline_empty),

@@ -205,6 +205,19 @@ bind rqc_tone_synth rqc_tone_synth_line_chk u_chk (
     .sat_pulse (sat_pulse)
 );
 
+// Gate of the line's frequency copy
+bind rqc_tone_synth rqc_gate_group_chk #(
+    .WIDTH(TONES * 32)
+) u_freq_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (freq_en),
+    .gclk     (freq_clk),
+    .request  (tone_freq_load || !rst_n),
+    .words    ('{freq_reg})
+);
+
 bind rqc_tone_mix rqc_tone_mix_chk #(
     .TONES(TONES)
 ) u_chk (

@@ -42,6 +42,7 @@ class PowerEnv:
         self.requests = [None, None]
         self.enabled = [0] * LANES
         self.starts = [0] * LANES
+        self.wake = 0
         self.expected_previous = None
         self.errors = []
 
@@ -56,9 +57,10 @@ class PowerEnv:
         await Timer(1, unit="ns")
         self.expected_previous = None
         self.requests = [None, None]
+        self.wake = 0
 
     def set(self, **values):
-        defaults = dict(rst_n=1, core_rst_n=1, test_mode=0, gate_force=0, copy_busy=0, lane_wake=0,
+        defaults = dict(rst_n=1, core_rst_n=1, test_mode=0, gate_force=0, copy_busy=0, lane_wake_next=0,
                         lane_busy=0, lane_start=0, lmem_req=0, lmem_sel=0, rb_pwr_req=0, rb_addr=0)
         defaults.update(values)
         self.inputs = defaults
@@ -68,7 +70,7 @@ class PowerEnv:
     def expected_enable(self):
         """Gate enables of this cycle, without test_mode."""
         value = self.inputs
-        enable = value["lane_wake"] | value["lane_busy"]
+        enable = self.wake | value["lane_busy"]
         if not value["rst_n"] or not value["core_rst_n"] or value["gate_force"]:
             enable = ALL
         if value["copy_busy"]:
@@ -105,6 +107,8 @@ class PowerEnv:
         self.expected_previous = gate
         request = select_lane(self.inputs["lmem_sel"]) if self.inputs["lmem_req"] and self.inputs["rst_n"] else None
         self.requests = [request, self.requests[0]] if self.inputs["rst_n"] else [None, None]
+        # The timeline asks for a wake one cycle ahead, and either reset drops it
+        self.wake = self.inputs["lane_wake_next"] if self.inputs["rst_n"] and self.inputs["core_rst_n"] else 0
         await RisingEdge(dut.clk)
         await Timer(1, unit="ns")
 
@@ -141,8 +145,8 @@ async def test_wake_lead(dut):
     """An event presented in cycle E clocks its lane at the edge ending E, then busy holds it."""
     env = await new_env(dut)
     for lane in (0, 5, 6, 21, 23):
+        await env.cycle(lane_wake_next=1 << lane)
         await env.cycle()
-        await env.cycle(lane_wake=1 << lane)
         assert int(dut.lane_clk.value.to_unsigned()) == 1 << lane
         for _ in range(4):
             await env.cycle(lane_busy=1 << lane)
@@ -155,10 +159,10 @@ async def test_wake_lead(dut):
 async def test_event_closer_than_wake_lead(dut):
     """An event with no warning at all still gets the edge that captures it."""
     env = await new_env(dut)
-    await env.cycle()
-    await env.cycle(lane_wake=1 << 9, lane_start=1 << 9)
+    await env.cycle(lane_wake_next=1 << 9)
+    await env.cycle(lane_wake_next=1 << 9, lane_start=1 << 9)
     assert int(dut.lane_clk.value.to_unsigned()) >> 9 & 1
-    await env.cycle(lane_wake=1 << 9, lane_busy=1 << 9)
+    await env.cycle(lane_busy=1 << 9)
     await env.cycle()
     env.check()
 
@@ -205,7 +209,7 @@ async def test_activity_counts(dut):
     async def traffic(cycles):
         for _ in range(cycles):
             wake = rng.getrandbits(LANES) & rng.getrandbits(LANES) & rng.getrandbits(LANES)
-            await env.cycle(lane_wake=wake, lane_start=wake & rng.getrandbits(LANES),
+            await env.cycle(lane_wake_next=wake, lane_start=env.wake & rng.getrandbits(LANES),
                             lane_busy=rng.getrandbits(LANES) & rng.getrandbits(LANES) & rng.getrandbits(LANES),
                             lmem_req=int(rng.random() < 0.1), lmem_sel=rng.randrange(128),
                             copy_busy=int(rng.random() < 0.05), core_rst_n=int(rng.random() > 0.02),
@@ -222,7 +226,8 @@ async def test_activity_counts(dut):
 
     # rst_n clears them
     await env.cycle(rst_n=0)
-    await env.cycle(lane_wake=1)
+    await env.cycle(lane_wake_next=1)
+    await env.cycle()
     data, want = await env.read_activity(0)
     assert want == 1 and data == want, f"ACTIVITY[0] after rst_n {data:x}"
     env.check()

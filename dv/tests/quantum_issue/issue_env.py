@@ -35,6 +35,7 @@ class IssueEnv:
         self.drain_prob = None
         self.stall_lanes = {}
         self.occupancy = [0] * NUM_LANES
+        self.queue_ready = (1 << NUM_LANES) - 1
         self.max_occupancy = 0
         self.credits = credits
         self.initial_credits = credits
@@ -75,7 +76,11 @@ class IssueEnv:
         dut.s_qi_kind.value = 0
         dut.s_qi_data.value = 0
         dut.op_rd_data.value = 0
-        dut.m_q_ready.value = (1 << NUM_LANES) - 1
+        # A queue is not ready in reset and in the first cycle after it, and
+        # an empty one has entries to spare
+        dut.m_q_ready.value = 0
+        dut.m_q_spare.value = (1 << NUM_LANES) - 1
+        dut.m_q_release.value = 0
         dut.run_pulse.value = 0
         dut.timebase.value = self.timebase
         dut.copy_busy.value = 0
@@ -130,18 +135,25 @@ class IssueEnv:
             dut.op_rd_data.value = self._op_data if self._op_fresh else rng.getrandbits(256)
 
             # Queues of 32 entries that the lanes drain at random; a stalled
-            # lane drains nothing for a while, so its queue fills up
-            ready = 0
+            # lane drains nothing for a while, so its queue fills up. As in the
+            # timeline, ready is registered and counts the writes and releases
+            # of the cycle before, spare says two entries or more are free and
+            # the release is that of this cycle.
+            ready = self.queue_ready
+            spare = 0
+            release = 0
             for lane in range(NUM_LANES):
                 probability = self.ready_prob if self.drain_prob is None else self.drain_prob[lane]
                 if self.stall_lanes.get(lane, 0) > 0:
                     self.stall_lanes[lane] -= 1
                     probability = 0.0
                 if self.occupancy[lane] and rng.random() < probability:
-                    self.occupancy[lane] -= 1
-                if self.occupancy[lane] < QUEUE_DEPTH:
-                    ready |= 1 << lane
+                    release |= 1 << lane
+                if self.occupancy[lane] < QUEUE_DEPTH - 1:
+                    spare |= 1 << lane
             dut.m_q_ready.value = ready
+            dut.m_q_spare.value = spare
+            dut.m_q_release.value = release
             dut.credits_free.value = self.credits
             dut.record_reserve.value = self.reserve
             dut.copy_busy.value = self.copy_busy
@@ -151,6 +163,19 @@ class IssueEnv:
 
             await ReadOnly()
             self._sample(ready)
+            self._queues(release)
+
+    def _queues(self, release):
+        """Take this cycle's releases off the queues and register their ready."""
+        dut = self.dut
+        for lane in range(NUM_LANES):
+            self.occupancy[lane] -= release >> lane & 1
+        self.max_occupancy = max(self.max_occupancy, max(self.occupancy))
+        if not int(dut.rst_n.value) or not int(dut.core_rst_n.value):
+            self.occupancy = [0] * NUM_LANES
+            self.queue_ready = 0
+        else:
+            self.queue_ready = sum(1 << lane for lane in range(NUM_LANES) if self.occupancy[lane] < QUEUE_DEPTH)
 
     def _sample(self, ready):
         dut = self.dut
@@ -173,7 +198,6 @@ class IssueEnv:
             self.writes.append((self.cycle, step))
             for lane in step:
                 self.occupancy[lane] += 1
-                self.max_occupancy = max(self.max_occupancy, self.occupancy[lane])
                 if lane in ACQ_LANES and (step[lane] >> 78) & 3 == 2 and not (step[lane] >> 22) & 1:
                     self.dropped_windows += 1
             if self.copy_busy:

@@ -29,6 +29,8 @@ module rqc_cp_issue_tb (
     output wire [`RQC_NUM_LANES-1:0] m_q_valid,
     output wire [`RQC_NUM_LANES*128-1:0] m_q_entry,
     input wire [`RQC_NUM_LANES-1:0] m_q_ready,
+    input wire [`RQC_NUM_LANES-1:0] m_q_spare,
+    input wire [`RQC_NUM_LANES-1:0] m_q_release,
 
     input  wire [ 47:0] timebase,
     input  wire [255:0] result_reg,
@@ -95,6 +97,8 @@ module rqc_cp_issue_tb (
       .m_q_valid     (m_q_valid),
       .m_q_entry     (m_q_entry),
       .m_q_ready     (m_q_ready),
+      .m_q_spare     (m_q_spare),
+      .m_q_release   (m_q_release),
       .run_pulse     (run_pulse),
       .timebase      (timebase),
       .copy_busy     (1'b0),

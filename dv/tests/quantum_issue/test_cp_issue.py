@@ -46,6 +46,8 @@ class Bench:
                      "result_reg"):
             getattr(dut, name).value = 0
         dut.m_q_ready.value = (1 << 24) - 1
+        dut.m_q_spare.value = (1 << 24) - 1
+        dut.m_q_release.value = 0
         dut.timebase.value = self.timebase
         # Low first, so that the gate latches see the reset enable before the
         # first rising edge of a test that follows another

@@ -300,7 +300,7 @@ async def test_sync(dut):
     assert timebases[2] == 0x123456789AC
     assert [pulse[0] for pulse in pulses] == [0, 1, 0, 0]
     assert [pulse[1] for pulse in pulses] == [0, 1, 0, 0]
-    assert pulses[1][2] >> ERR_SYNC_DONE & 1
+    assert not any(pulse[2] >> ERR_SYNC_DONE & 1 for pulse in pulses), "SYNC_DONE set in err_set"
 
     # Not drained: ignored and reported, timebase runs on
     timebases, pulses = await sync_edge(env, 0x40, drained=0)

@@ -120,9 +120,12 @@ class TimelineEnv:
         wake = int(dut.lane_wake.value.to_unsigned())
         start = int(dut.lane_start.value.to_unsigned())
         err = int(dut.err_set.value.to_unsigned())
-        for bit in (ERR_LATE, ERR_UNRESOLVED, ERR_REPLACED, ERR_WINDOW_GAP, ERR_SYNC_IGNORED, ERR_SYNC_DONE):
+        for bit in (ERR_LATE, ERR_UNRESOLVED, ERR_REPLACED, ERR_WINDOW_GAP, ERR_SYNC_IGNORED):
             if err >> bit & 1:
                 self.err_cycles.setdefault(bit, []).append(cycle)
+        # SYNC_DONE leaves on its own pulse, and its err_set bit stays clear
+        if int(dut.sync_done_pulse.value):
+            self.err_cycles.setdefault(ERR_SYNC_DONE, []).append(cycle)
 
         # Queue writes of this cycle
         ready = int(dut.s_q_ready.value.to_unsigned())

@@ -74,6 +74,8 @@ class ToneBench:
         self.gate_needed = set()
         self.gate_off = False
         self.presented = []
+        self.model_freq = None
+        self.reload_freq = False
 
     def fail(self, text):
         self.failures.append(text)
@@ -91,6 +93,7 @@ class ToneBench:
         dut.gate_en.value = 1
         self.idle_inputs()
         dut.tone_freq.value = pack(self.freq, 32)
+        dut.tone_freq_load.value = 0
         dut.tone_amp.value = pack(self.amp, 16)
         dut.lmem_req.value = 0
         dut.lmem_we.value = 0
@@ -100,6 +103,11 @@ class ToneBench:
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
         for _ in range(RESET_CYCLES):
             await FallingEdge(dut.clk)
+        # The line's frequency copy resets to zero, so the frequencies are
+        # loaded as a commit would load them, in the last cycle of the core
+        # reset. The accumulators then start from zero with them in cycle 0.
+        dut.rst_n.value = 1
+        dut.tone_freq_load.value = 1
         self.model = dsp.ToneLine(self.tones, self.envelopes, freq=self.freq, amp=self.amp)
         self.cycle = 0
         await self.load_envelopes()
@@ -135,21 +143,39 @@ class ToneBench:
 
     async def step(self, pulses=None, phases=None, lmem=None, sync_clear=False, reset=False,
                    core_reset=False):
-        """Present the inputs of the current cycle and check its outputs."""
+        """Present the inputs of the current cycle and check its outputs.
+
+        A block reset clears the line's frequency copy, and the model runs at
+        zero frequency until the bench loads the frequencies again. As a
+        commit would, the load waits for a cycle with nothing presented and
+        nothing in the lane, because the phase path reads the frequency in
+        the event cycle.
+        """
         dut = self.dut
         await FallingEdge(dut.clk)
         pulses = pulses or {}
         phases = phases or {}
+        freq_load = (self.reload_freq and not reset and not pulses and not phases
+                     and self.cycle > self.last_event_cycle + dsp.LANE_LEAD + 1
+                     and not self.model.playing_any)
         dut.rst_n.value = int(not reset)
         dut.core_rst_n.value = int(not (reset or core_reset))
         dut.sync_clear_pulse.value = int(sync_clear)
+        dut.tone_freq_load.value = int(freq_load)
         self.drive_events(pulses, phases)
         self.drive_lmem(lmem)
         self.drive_gate()
         await ReadOnly()
 
-        out = self.model.step(pulses=pulses, phases=phases, sync_clear=sync_clear, reset=reset,
-                              core_reset=core_reset)
+        out = self.model.step(pulses=pulses, phases=phases, freq=self.model_freq,
+                              sync_clear=sync_clear, reset=reset, core_reset=core_reset)
+        self.model_freq = None
+        if reset:
+            self.model_freq = [0] * self.tones
+            self.reload_freq = True
+        elif freq_load:
+            self.model_freq = list(self.freq)
+            self.reload_freq = False
         self.presented.append((self.cycle, pulses, phases, sync_clear, int(dut.dac_data.value)))
         self.check_cycle(out)
         if pulses or phases:
