@@ -90,6 +90,25 @@ class Version:
         return words
 
 
+def tail_channels(filters, pulsed):
+    """Pulsed channels whose filter is enabled with a section that is on, so that every pulse leaves a tail."""
+    return [channel for channel in pulsed if filters[channel][0] and any(gain for _, gain in filters[channel][2])]
+
+
+def write_tail_channel(rng, version, active, pulsed):
+    """Make ``version`` write at least one channel whose tail runs under the ``active`` version.
+
+    Returns the channels of ``version.written`` that have such a tail, which
+    is empty only when no pulsed channel has one.
+    """
+    channels = tail_channels(active.filters, pulsed)
+    if channels and not any(version.written >> channel & 1 for channel in channels):
+        channel = rng.choice(channels)
+        version.filters[channel] = filter_setting(rng)
+        version.written |= 1 << channel
+    return [channel for channel in channels if version.written >> channel & 1]
+
+
 def frequency_word(cycles_per_sample):
     return int(round(cycles_per_sample * 2**32)) & 0xFFFFFFFF
 

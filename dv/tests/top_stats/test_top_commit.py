@@ -30,6 +30,7 @@ from commit_check import (  # noqa: E402
     flux_envelope,
     frequency_word,
     random_version,
+    write_tail_channel,
 )
 from flux_filters import FILTER_DIRTY, FILTER_SETTLING  # noqa: E402
 from test_top import adc_source, compare_dac  # noqa: E402
@@ -82,6 +83,13 @@ SETTLED_MARGIN = 16
 SETTLE_BOUND = 8
 # Bring-up commits version 1 without filters and this one with them
 FIRST_VERSION = 2
+# A COMMIT to a stopped or halted block is written either once the written
+# channels have settled or at once; the first such commit goes at once, the
+# second waits, and later ones draw
+UNWAITED_SHARE = 0.5
+WATCH_INTERVAL = 8
+# COPY_BUSY is set from S + 1 and the opcode table copy takes 256 cycles
+COPY_BUSY_CYCLES = 250
 
 
 def commit_program(rng):
@@ -132,6 +140,17 @@ def opcode_table(version):
 
 
 @dataclass
+class CopyRead:
+    """VERSION, STATUS and FILTER_SETTLING, read in turn while a commit waits, each as (value, first, last cycle)."""
+
+    number: int
+    dirty: int
+    version: tuple
+    status: tuple
+    settling: tuple
+
+
+@dataclass
 class Run:
     """One RUN: its CURSOR_START, whether STOP ended it, and REBASE once it drained."""
 
@@ -158,6 +177,10 @@ class CommitBench(Block):
         self.between = []
         self.requests = []
         self.pulsed = range(16)
+        self.settle_rng = random.Random(f"{SEED}-settle")
+        self.planned_between = 0
+        self.copy_reads = []
+        self.unwaited = []
 
     async def write_version(self, version):
         words = version.register_words()
@@ -296,9 +319,51 @@ class CommitBench(Block):
         count, _ = await self.rebase()
         return SHOTS_PER_RUN - count
 
+    def settle_wait(self):
+        """Whether a COMMIT planned for a stopped or halted block waits until its written channels have settled."""
+        self.planned_between += 1
+        if self.planned_between <= 2:
+            return self.planned_between == 2
+        return self.settle_rng.random() >= UNWAITED_SHARE
+
+    async def timed_read(self, address):
+        """A register read as (value, bench cycle it was sent in, bench cycle its data came back in)."""
+        first = self.bench.cycle
+        value = await self.host.read64(address)
+        return value, first, self.bench.cycle
+
+    async def watch_copy(self, number, dirty, limit=20_000):
+        """Read VERSION, STATUS and FILTER_SETTLING in turn until the copy is done, and keep every read.
+
+        A FILTER_SETTLING read that still shows a written channel was served
+        before the copy could start, so the two reads before it must show
+        the old version and the commit pending with no copy running.
+        """
+        busy = hostlib.STATUS_COMMIT_PENDING | hostlib.STATUS_COPY_BUSY
+        old = (number - 1) & 0xFFFF
+        for _ in range(limit):
+            version = await self.timed_read(hostlib.CSR + hostlib.VERSION)
+            status = await self.timed_read(hostlib.CSR + hostlib.STATUS)
+            settling = await self.timed_read(FILTER_SETTLING)
+            self.copy_reads.append(CopyRead(number, dirty, version, status, settling))
+            if settling[0] & dirty and (version[0] & 0xFFFF != old or status[0] & busy != hostlib.STATUS_COMMIT_PENDING):
+                self.faults.add(f"version {number}: VERSION {version[0] & 0xFFFF} and STATUS 0x{status[0]:x} read in "
+                                f"bench cycles {version[1]} to {status[2]}, before FILTER_SETTLING "
+                                f"0x{settling[0] & 0xFFFF:04x} still showed written channels 0x{dirty:04x}")
+            if not status[0] & busy:
+                return
+            await ClockCycles(self.dut.clk, WATCH_INTERVAL)
+        self.faults.add(f"the copy of version {number} did not finish in {limit} reads")
+
     async def one_commit(self, rng, number, mode):
         """New shadow values, a random wait and a commit in ``mode``; returns the mode taken and the copies."""
-        version = random_version(rng, number, self.versions[number - 1], self.pulsed)
+        previous = self.versions[number - 1]
+        version = random_version(rng, number, previous, self.pulsed)
+        wait = True
+        if mode in ("stopped", "halted"):
+            wait = self.settle_wait()
+            if not wait:
+                write_tail_channel(self.settle_rng, version, previous, self.pulsed)
         await self.write_version(version)
         delay = rng.randint(0, MAX_DELAY)
         if mode == "halted":
@@ -316,9 +381,10 @@ class CommitBench(Block):
         if between:
             await self.host.wait_drained()
             await self.end_run(mode == "stopped")
-            await self.wait_settled(version.written)
+            if wait:
+                await self.wait_settled(version.written)
             self.requests.append((number, self.bench.cycle))
-            self.between.append((await self.commit_write_cycle(), number))
+            self.between.append((await self.commit_write_cycle(), number, wait))
         else:
             self.requests.append((number, self.bench.cycle))
             await self.host.set_csr(hostlib.CTRL, hostlib.CTRL_COMMIT)
@@ -337,6 +403,10 @@ class CommitBench(Block):
                 if not status & hostlib.STATUS_COMMIT_PENDING:
                     break
                 await ClockCycles(self.dut.clk, 2)
+        if between and not wait:
+            mode = f"{mode} unsettled"
+            self.unwaited.append(number)
+            await self.watch_copy(number, version.written)
         await self.commit_and_wait(steps)
         if between:
             await self.start_run()
@@ -451,13 +521,28 @@ class CommitPlan:
                     entries += PULSE_ENTRIES
             plans.append((run, rebase, entries))
             first_shot += run.boundaries
-        for write_cycle, number in block.between:
+        # The model starts each copy once the written channels have settled
+        for write_cycle, number, _ in block.between:
             version = block.versions[number]
-            start = bench.timebase_cycle(write_cycle) + COMMIT_WRITE_START
-            model.commit(start + COPY_ACTIVE, base_calibration(version), opcode_table(version), number,
-                         dirty=version.written)
-            self.copy_starts[number] = start
+            model.commit_written(bench.timebase_cycle(write_cycle), base_calibration(version), opcode_table(version),
+                                 number, dirty=version.written)
         return plans
+
+    def take_copy_starts(self, model):
+        """The start of each copy the model held for settling channels; a waited one starts after its write cycle."""
+        bench = self.block.bench
+        starts = dict(model.copy_starts)
+        for write_cycle, number, waited in self.block.between:
+            if number not in starts:
+                self.faults.add(f"the model never started the copy of version {number}")
+                continue
+            self.copy_starts[number] = starts[number]
+            after_write = bench.timebase_cycle(write_cycle) + COMMIT_WRITE_START
+            if waited and starts[number] != after_write:
+                self.faults.add(f"version {number}: the host waited for its channels, but the model starts the copy "
+                                f"in timebase cycle {starts[number]}, not {after_write}")
+        if model.waiting_copies:
+            self.faults.add(f"copies the model never started: {[item[3] for item in model.waiting_copies]}")
 
     def pulse_after(self, cursor):
         """True when an XY line plays where the first pulse after ``cursor`` would start.
@@ -512,7 +597,9 @@ def check_commits(block, program, last):
         faults.add(f"cursors that no rebase of the specification gives: {rebase_faults[:4]}")
     if model.commits:
         faults.add(f"commits the model never reached: {sorted(model.commits)}")
+    plan.take_copy_starts(model)
     check_filter_waits(block, plan, expected)
+    check_copy_reads(block, plan, expected)
 
     compare_dac(bench, expected, bench.sync_cycle, last, faults)
     faults.check("records", block.records, model.records)
@@ -553,3 +640,60 @@ def check_filter_waits(block, plan, expected):
                    f"{asked} were asked for, and the copies of versions {bound} started as it settled")
     if COMMITS >= len(MODES) * 2 and not bound:
         faults.add("no copy waited for a settling channel, so the wait for dirty channels was not exercised")
+
+    # Commits written to a stopped or halted block while a written channel settled
+    writes = {number: bench.timebase_cycle(cycle) + COMMIT_WRITE_START for cycle, number, _ in block.between}
+    held = {}
+    for number in block.unwaited:
+        start = plan.copy_starts.get(number)
+        if start is not None and start > writes[number]:
+            held[number] = start - writes[number]
+    seen = sorted({read.number for read in block.copy_reads
+                   if read.settling[0] & read.dirty and read.status[0] & hostlib.STATUS_COMMIT_PENDING})
+    block.log.info(f"{len(block.unwaited)} commits to a stopped or halted block were written without waiting; the "
+                   f"copies of {len(held)} waited for a written channel to settle, by cycles {held}, and the registers "
+                   f"showed the commit pending while FILTER_SETTLING showed the channel for versions {seen}")
+    if COMMITS >= len(MODES) * 2 and not (held and seen):
+        faults.add("no commit to a stopped or halted block waited for a settling written channel at the registers, "
+                   "so the bank's own wait was not exercised there")
+
+
+def check_copy_reads(block, plan, expected):
+    """The reads taken while each unwaited commit waited, against the copy start and the settling of the model.
+
+    A read is served somewhere between the cycle it was sent in and the
+    cycle its data came back in. Served before ``S`` it must show the old
+    version and the commit pending with no copy, and served from ``S + 1``
+    while the opcode table is still being copied it must show COPY_BUSY.
+    FILTER_SETTLING is compared on the channels whose model bit stays the
+    same over that span.
+    """
+    bench = block.bench
+    faults = block.faults
+    busy = hostlib.STATUS_COMMIT_PENDING | hostlib.STATUS_COPY_BUSY
+    for read in block.copy_reads:
+        start = plan.copy_starts.get(read.number)
+        if start is None:
+            continue
+        spans = {name: (value, bench.timebase_cycle(first), bench.timebase_cycle(last))
+                 for name, (value, first, last) in (("VERSION", read.version), ("STATUS", read.status),
+                                                    ("FILTER_SETTLING", read.settling))}
+        value, first, last = spans["VERSION"]
+        if last <= start and value & 0xFFFF != (read.number - 1) & 0xFFFF:
+            faults.add(f"version {read.number}: VERSION read {value & 0xFFFF} in timebase cycles {first} to {last}, "
+                       f"before the copy starts in {start}")
+        value, first, last = spans["STATUS"]
+        if last <= start and value & busy != hostlib.STATUS_COMMIT_PENDING:
+            faults.add(f"version {read.number}: STATUS 0x{value:x} in timebase cycles {first} to {last}, before the "
+                       f"copy starts in {start}, shows no pending commit or a copy running")
+        if start + 1 <= first and last <= start + COPY_BUSY_CYCLES and not value & hostlib.STATUS_COPY_BUSY:
+            faults.add(f"version {read.number}: STATUS 0x{value:x} in timebase cycles {first} to {last}, while the "
+                       f"copy started in {start} still runs, shows no COPY_BUSY")
+        value, first, last = spans["FILTER_SETTLING"]
+        masks = [expected.settling_register(cycle) for cycle in range(first, last + 1)]
+        stable = 0xFFFF
+        for mask in masks:
+            stable &= ~(mask ^ masks[0])
+        if (value ^ masks[0]) & stable:
+            faults.add(f"version {read.number}: FILTER_SETTLING 0x{value & 0xFFFF:04x} in timebase cycles {first} "
+                       f"to {last}, the model 0x{masks[0]:04x}")
