@@ -1,13 +1,16 @@
 `include "rqc_defs.vh"
 
-// Proof harness for the muted slot payload gate of a feedline, full size,
+// Proof harness for the readout's clock gates on one feedline of full size,
 // with the tones free and every input free after reset
 module rqc_gate_readout_formal (
     input logic                                       clk,
+    input logic                                       rst_n,
     input logic                                       core_rst_n,
     input logic                                       test_mode,
     input logic [                    `RQC_TIME_W-1:0] timebase,
     input logic [                 4*2*`RQC_ADC_W-1:0] adc,
+    input logic [               `RQC_RO_TONES*32-1:0] ro_freq,
+    input logic                                       ro_freq_load,
     input logic [                  `RQC_RO_TONES-1:0] win_valid,
     input logic [                `RQC_RO_TONES*2-1:0] win_pos,
     input logic [   `RQC_RO_TONES*`RQC_WIN_LEN_W-1:0] win_len,
@@ -38,17 +41,21 @@ module rqc_gate_readout_formal (
   logic [TONES-1:0] res_valid;
   // verilator lint_on UNUSEDSIGNAL
 
-  rqc_feedline #(
+  rqc_readout #(
+      .LINES      (1),
       .TONES      (TONES),
       .MUTED_DEPTH(DEPTH)
   ) u (
       .clk            (clk),
+      .lane_clk       (clk),
+      .rst_n          (rst_n),
       .core_rst_n     (core_rst_n),
       .test_mode      (test_mode),
       .timebase       (timebase),
-      .adc            (adc),
-      .acc            ('0),
-      .freq           ('0),
+      .adc_data       (adc),
+      .ro_acc         ('0),
+      .ro_freq        (ro_freq),
+      .ro_freq_load   (ro_freq_load),
       .win_valid      (win_valid),
       .win_pos        (win_pos),
       .win_len        (win_len),
@@ -88,7 +95,7 @@ module rqc_gate_readout_formal (
       .busy           ()
   );
 
-  // Start in reset
+  // Start in both resets
   logic started_reg;
 
   initial started_reg = 1'b0;
@@ -98,16 +105,20 @@ module rqc_gate_readout_formal (
   end
 
   always_comb begin
-    if (!started_reg) assume (!core_rst_n);
+    if (!started_reg) assume (!rst_n && !core_rst_n);
   end
 
-  // The payload behind the gate. The clock-gate cell of this proof passes
-  // every edge, so a payload whose gate was shut must come out of that edge
-  // unchanged by itself. The payload has no reset.
+  // The groups behind the gates. The clock-gate cell of this proof passes
+  // every edge, so a group whose gate was shut must come out of that edge
+  // unchanged by itself. The payload has no reset, and the frequency copy is
+  // reset by rst_n alone.
   wire [TONES*DEPTH*PAYLOAD_W-1:0] payload_group;
+  wire muted_store_en = u.g_line[0].u_feedline.muted_store_en;
+  wire muted_any = u.g_line[0].u_feedline.muted_any;
+  wire [TONES-1:0] muted_take = u.g_line[0].u_feedline.muted_take;
 
   for (genvar k = 0; k < TONES * DEPTH; k++) begin : g_slot
-    assign payload_group[k*PAYLOAD_W+:PAYLOAD_W] = u.muted_payload[k];
+    assign payload_group[k*PAYLOAD_W+:PAYLOAD_W] = u.g_line[0].u_feedline.muted_payload[k];
   end
 
   rqc_gate_held_formal #(
@@ -116,16 +127,29 @@ module rqc_gate_readout_formal (
       .clk      (clk),
       .checking (started_reg),
       .test_mode(test_mode),
-      .en       (u.muted_store_en),
+      .en       (muted_store_en),
       .resets_n (1'b1),
       .group    (payload_group)
   );
 
-  // Reachability: a slot taken, and a shut gate while slots wait
+  rqc_gate_held_formal #(
+      .WIDTH(TONES * 32)
+  ) u_freq_held (
+      .clk      (clk),
+      .checking (started_reg),
+      .test_mode(test_mode),
+      .en       (u.freq_en),
+      .resets_n (rst_n),
+      .group    (u.freq_reg)
+  );
+
+  // Reachability: a slot taken, a shut gate while slots wait, and a
+  // frequency load
   always @(posedge clk) begin
     if (started_reg && core_rst_n) begin
-      c_take : cover (u.muted_take != '0);
-      c_shut_waiting : cover (!u.muted_store_en && u.muted_any);
+      c_take : cover (muted_take != '0);
+      c_shut_waiting : cover (!muted_store_en && muted_any);
+      c_freq_load : cover (ro_freq_load && ro_freq != u.freq_reg);
     end
   end
 

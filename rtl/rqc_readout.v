@@ -1,23 +1,27 @@
 `include "rqc_defs.vh"
 
 // Readout: two feedlines of eight tones, each on its own lane clock.
-// We only split the packed buses per feedline here. Each feedline integrates
-// its windows against the kernels of the readout-drive accumulators and
-// reports per-tone results and its shot markers. LINES and TONES shrink the
-// unit for layout runs, and the full size is the default.
+// Here we split the packed buses per feedline and keep the copy of the active
+// frequencies on the free-running clock. Each feedline integrates its windows
+// against the kernels of the readout-drive accumulators and reports per-tone
+// results and its shot markers. LINES and TONES shrink the unit for layout
+// runs, and the full size is the default.
 module rqc_readout #(
     parameter integer LINES        = `RQC_NUM_ACQ_LINES,
     parameter integer TONES        = `RQC_RO_TONES,
     parameter integer MUTED_DEPTH  = 4,
     parameter integer MARKER_DEPTH = 4
 ) (
+    input  wire                                     clk,
     input  wire [                        LINES-1:0] lane_clk,
+    input  wire                                     rst_n,
     input  wire                                     core_rst_n,
     input  wire                                     test_mode,
     input  wire [                  `RQC_TIME_W-1:0] timebase,
     input  wire [         LINES*4*2*`RQC_ADC_W-1:0] adc_data,
     input  wire [               LINES*TONES*32-1:0] ro_acc,
     input  wire [               LINES*TONES*32-1:0] ro_freq,
+    input  wire                                     ro_freq_load,
     // windows and markers
     input  wire [                  LINES*TONES-1:0] win_valid,
     input  wire [                LINES*TONES*2-1:0] win_pos,
@@ -71,6 +75,31 @@ module rqc_readout #(
   localparam integer DELAY_W = `RQC_WIN_CYCLES_W;
   localparam integer WORD_W = `RQC_LMEM_DATA_W;
   localparam integer SEL_WEIGHT = 80;
+  localparam integer FREQ_W = LINES * TONES * 32;
+
+  // Frequencies
+  // The bank shows a new frequency in its copy cycle, a cycle before it is
+  // active, so this copy holds the active frequency of the current cycle. It
+  // changes only with a commit copy and keeps its value through a core reset,
+  // as the bank does.
+  reg  [FREQ_W-1:0] freq_reg;
+  wire              freq_en = ro_freq_load || !rst_n;
+  wire              freq_clk;
+
+  rqc_clock_gate u_freq_gate (
+      .clk    (clk),
+      .en     (freq_en),
+      .test_en(test_mode),
+      .gclk   (freq_clk)
+  );
+
+  always @(posedge freq_clk) begin
+    if (!rst_n) begin
+      freq_reg <= {FREQ_W{1'b0}};
+    end else if (ro_freq_load) begin
+      freq_reg <= ro_freq;
+    end
+  end
 
   wire [WORD_W-1:0] line_rdata[0:LINES-1];
 
@@ -92,7 +121,7 @@ module rqc_readout #(
           .timebase       (timebase),
           .adc            (adc_data[ADC_BUS_W*l+:ADC_BUS_W]),
           .acc            (ro_acc[32*Q0+:32*TONES]),
-          .freq           (ro_freq[32*Q0+:32*TONES]),
+          .freq           (freq_reg[32*Q0+:32*TONES]),
           .win_valid      (win_valid[Q0+:TONES]),
           .win_pos        (win_pos[2*Q0+:2*TONES]),
           .win_len        (win_len[LEN_W*Q0+:LEN_W*TONES]),

@@ -824,13 +824,16 @@ module rqc_top #(
   rqc_readout #(
       .TONES(RO_TONES)
   ) u_readout (
+      .clk            (clk),
       .lane_clk       (lane_clk[LANE_ACQ0+:`RQC_NUM_ACQ_LINES]),
+      .rst_n          (rst_n),
       .core_rst_n     (core_rst_n),
       .test_mode      (test_mode_reg),
       .timebase       (timebase),
       .adc_data       (adc_data),
       .ro_acc         (ro_acc),
       .ro_freq        (readout_freq),
+      .ro_freq_load   (tone_freq_load),
       .win_valid      (readout_win_valid),
       .win_pos        (readout_win_pos),
       .win_len        (readout_win_len),

@@ -1,6 +1,6 @@
 // Bound checkers of the readout: window spacing, result timing, host access,
-// weight reads, operand isolation and the feedline's busy and marker
-// bookkeeping
+// weight reads, operand isolation, the feedline's busy and marker bookkeeping
+// and the frequency copy
 
 module rqc_acq_tone_chk (
     input logic         clk,
@@ -260,6 +260,39 @@ module rqc_feedline_chk #(
 
 endmodule
 
+// The bank shows a frequency a cycle before it is active and changes it only
+// with the load strobe, so the copy always holds last cycle's bank value
+module rqc_readout_freq_chk #(
+    parameter int FREQ_W = 512
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [FREQ_W-1:0] ro_freq,
+    input logic [FREQ_W-1:0] freq_reg
+);
+
+  logic              seen_reset;
+  logic              before_valid;
+  logic [FREQ_W-1:0] freq_before;
+
+  initial begin
+    seen_reset   = 1'b0;
+    before_valid = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (before_valid) begin
+      a_freq_copy :
+      assert (freq_reg == freq_before)
+      else $error("frequency copy differs from the bank's value of the cycle before");
+    end
+    seen_reset   <= seen_reset || !rst_n;
+    before_valid <= seen_reset && rst_n;
+    freq_before  <= ro_freq;
+  end
+
+endmodule
+
 bind rqc_acq_tone rqc_acq_tone_chk u_rqc_acq_tone_chk (
     .clk             (clk),
     .core_rst_n      (core_rst_n),
@@ -330,4 +363,13 @@ bind rqc_feedline rqc_feedline_chk #(
     .lmem_we       (lmem_we),
     .lmem_sel      (lmem_sel),
     .lmem_rdata    (lmem_rdata)
+);
+
+bind rqc_readout rqc_readout_freq_chk #(
+    .FREQ_W(FREQ_W)
+) u_rqc_readout_freq_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .ro_freq (ro_freq),
+    .freq_reg(freq_reg)
 );

@@ -1,4 +1,5 @@
-// Concurrent twin of the feedline's muted slot payload gate
+// Concurrent twins of the readout's clock gates: the feedline's muted slot
+// payload and the frequency copy
 
 bind rqc_feedline rqc_gate_group_chk #(
     .WIDTH(PAYLOAD_W),
@@ -11,4 +12,16 @@ bind rqc_feedline rqc_gate_group_chk #(
     .test_mode(test_mode),
     .request  (|muted_take),
     .words    (muted_payload)
+);
+
+bind rqc_readout rqc_gate_group_chk #(
+    .WIDTH(FREQ_W)
+) u_freq_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .gclk     (freq_clk),
+    .en       (freq_en),
+    .test_mode(test_mode),
+    .request  (ro_freq_load || !rst_n),
+    .words    ('{freq_reg})
 );

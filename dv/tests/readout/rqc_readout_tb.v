@@ -3,12 +3,14 @@
 
 module rqc_readout_tb (
     input  wire                                         clk,
+    input  wire                                         rst_n,
     input  wire                                         core_rst_n,
     input  wire [               `RQC_NUM_ACQ_LINES-1:0] gate_en,
     input  wire [                      `RQC_TIME_W-1:0] timebase,
     input  wire [`RQC_NUM_ACQ_LINES*4*2*`RQC_ADC_W-1:0] adc_data,
     input  wire [               `RQC_NUM_QUBITS*32-1:0] ro_acc,
     input  wire [               `RQC_NUM_QUBITS*32-1:0] ro_freq,
+    input  wire                                         ro_freq_load,
     input  wire [                  `RQC_NUM_QUBITS-1:0] win_valid,
     input  wire [                `RQC_NUM_QUBITS*2-1:0] win_pos,
     input  wire [   `RQC_NUM_QUBITS*`RQC_WIN_LEN_W-1:0] win_len,
@@ -56,7 +58,7 @@ module rqc_readout_tb (
     for (line = 0; line < `RQC_NUM_ACQ_LINES; line = line + 1) begin : g_gate
       rqc_clock_gate gate (
           .clk    (clk),
-          .en     (gate_en[line] | busy[line] | ~core_rst_n),
+          .en     (gate_en[line] | busy[line] | ~rst_n | ~core_rst_n),
           .test_en(1'b0),
           .gclk   (lane_clk[line])
       );
@@ -64,13 +66,16 @@ module rqc_readout_tb (
   endgenerate
 
   rqc_readout readout (
+      .clk            (clk),
       .lane_clk       (lane_clk),
+      .rst_n          (rst_n),
       .core_rst_n     (core_rst_n),
       .test_mode      (1'b0),
       .timebase       (timebase),
       .adc_data       (adc_data),
       .ro_acc         (ro_acc),
       .ro_freq        (ro_freq),
+      .ro_freq_load   (ro_freq_load),
       .win_valid      (win_valid),
       .win_pos        (win_pos),
       .win_len        (win_len),

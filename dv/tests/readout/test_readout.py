@@ -87,7 +87,7 @@ class ReadoutBench:
                       for line in range(LINES)]
         self.write("core_rst_n", 0)
         dut.gate_en.value = (1 << LINES) - 1
-        dut.ro_freq.value = pack(freq, 32)
+        dut.ro_freq_load.value = 0
         dut.disc_cos.value = pack(rot_cos, 16)
         dut.disc_sin.value = pack(rot_sin, 16)
         dut.disc_thr.value = pack(threshold, 32)
@@ -99,8 +99,22 @@ class ReadoutBench:
         dut.lmem_wdata.value = 0
         self.drive_windows({})
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        # rst_n opens the frequency gate, whose twin judges every edge, and
+        # the frequency may change only in reset or with its load strobe, so
+        # both change in a low phase of the running clock. The previous test
+        # stopped the clock with rst_n high.
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.ro_freq.value = 0
         for _ in range(RESET_CYCLES):
             await FallingEdge(dut.clk)
+        # The frequencies arrive as the bank hands them over in a commit copy,
+        # with the load strobe, a cycle before they are active
+        dut.rst_n.value = 1
+        dut.ro_freq.value = pack(freq, 32)
+        dut.ro_freq_load.value = 1
+        await FallingEdge(dut.clk)
+        dut.ro_freq_load.value = 0
         await self.load_weights(weights, weight_words)
 
     async def load_weights(self, weights, words):
