@@ -13,6 +13,7 @@ module rqc_gate_results_formal #(
     input logic                                      test_mode,
     input logic [               `RQC_NUM_QUBITS-1:0] res_valid,
     input logic [               `RQC_NUM_QUBITS-1:0] res_bit,
+    input logic [               `RQC_NUM_QUBITS-1:0] res_leaked,
     input logic [               `RQC_NUM_QUBITS-1:0] res_late,
     input logic [               `RQC_NUM_QUBITS-1:0] res_gap,
     input logic [   `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time,
@@ -40,7 +41,7 @@ module rqc_gate_results_formal #(
   localparam int TONES = STATS_QUBITS;
   localparam int BANK_DEPTH = HIST_BINS / 2;
   localparam int LAG = `RQC_STATS_LAG_DEPTH;
-  localparam int STAGED_W = 1 + `RQC_REC_SHOT_W + 1 + 1 + 8 + 8 + `RQC_TIME_W;
+  localparam int STAGED_W = 1 + `RQC_REC_SHOT_W + 8 + 1 + 1 + 8 + 8 + `RQC_TIME_W;
   localparam int HIST_CFG_W = 4 * `RQC_HIST_MAX_QUBITS + 4;
 
   // Unit under proof, at a small size
@@ -63,6 +64,7 @@ module rqc_gate_results_formal #(
       .test_mode      (test_mode),
       .res_valid      (res_valid),
       .res_bit        (res_bit),
+      .res_leaked     (res_leaked),
       .res_late       (res_late),
       .res_gap        (res_gap),
       .res_time       (res_time),
@@ -113,8 +115,13 @@ module rqc_gate_results_formal #(
   };
   wire [16*(STAGED_W+3)-1:0] build_group = {u.build_data_reg, u.build_rank_reg};
   wire [`RQC_RES_DROPS_W-1:0] drops_group = u.record_drops;
-  wire [HIST_CFG_W+`RQC_RR_W+65:0] bus_group = {
-    u.hist_cfg_reg, u.request_empty, u.request_result, u.hist_read_reg, u.rb_res_rdata
+  wire [HIST_CFG_W+`RQC_RR_W+66:0] bus_group = {
+    u.hist_cfg_reg,
+    u.hist_ternary_reg,
+    u.request_empty,
+    u.request_result,
+    u.hist_read_reg,
+    u.rb_res_rdata
   };
   wire [DEPTH*STAGED_W-1:0] stage_group;
   wire [(DEPTH+1)*`RQC_REC_W-1:0] fifo_group;
@@ -129,23 +136,33 @@ module rqc_gate_results_formal #(
   wire [2*`RQC_STATS_COUNT_W:0] boundary_group = {
     u.u_shot_stats.target_reg, u.u_shot_stats.last_reg, u.u_shot_stats.lead_marker_reg
   };
-  wire [(3+TONES)*`RQC_STATS_COUNT_W-1:0] live_group = {
+  wire [3*2*`RQC_NUM_QUBITS-1:0] open_group = {
+    u.u_shot_stats.open_states_reg, u.u_shot_stats.next_states_reg, u.u_shot_stats.push_states_reg
+  };
+  wire [(3+TONES)*`RQC_STATS_COUNT_W+2*`RQC_NUM_QUBITS+12:0] live_group = {
     u.u_shot_stats.popped_reg,
     u.u_shot_stats.live_counted_reg,
     u.u_shot_stats.live_lost_reg,
-    u.u_shot_stats.live_excited_reg
+    u.u_shot_stats.live_excited_reg,
+    u.u_shot_stats.s_states_reg,
+    u.u_shot_stats.s_ternary_reg,
+    u.u_shot_stats.s_partial_reg
   };
-  wire [(3+TONES)*`RQC_STATS_COUNT_W-1:0] snap_group = {
+  wire [TONES*`RQC_STATS_COUNT_W-1:0] leaked_group = u.u_shot_stats.live_leaked_reg;
+  wire [(3+2*TONES)*`RQC_STATS_COUNT_W-1:0] snap_group = {
     u.u_shot_stats.snap_end,
     u.u_shot_stats.snap_counted,
     u.u_shot_stats.snap_lost,
-    u.u_shot_stats.snap_excited_reg
+    u.u_shot_stats.snap_excited_reg,
+    u.u_shot_stats.snap_leaked_reg
   };
-  wire [LAG*`RQC_RO_TONES-1:0] lag_group[2];
+  localparam int LINE_STATES_W = 2 * `RQC_RO_TONES;
+
+  wire [LAG*LINE_STATES_W-1:0] lag_group[2];
 
   for (genvar line = 0; line < 2; line++) begin : g_lag
     for (genvar k = 0; k < LAG; k++) begin : g_entry
-      assign lag_group[line][k*`RQC_RO_TONES+:`RQC_RO_TONES] =
+      assign lag_group[line][k*LINE_STATES_W+:LINE_STATES_W] =
           u.u_shot_stats.g_line[line].u_fifo.entry[k];
     end
   end
@@ -321,6 +338,17 @@ module rqc_gate_results_formal #(
   );
 
   rqc_gate_held_formal #(
+      .WIDTH($bits(open_group))
+  ) u_open_held (
+      .clk      (clk),
+      .checking (started_reg),
+      .test_mode(test_mode),
+      .en       (u.u_shot_stats.open_en),
+      .resets_n (rst_n && core_rst_n),
+      .group    (open_group)
+  );
+
+  rqc_gate_held_formal #(
       .WIDTH($bits(live_group))
   ) u_live_held (
       .clk      (clk),
@@ -329,6 +357,17 @@ module rqc_gate_results_formal #(
       .en       (u.u_shot_stats.live_en),
       .resets_n (rst_n && core_rst_n),
       .group    (live_group)
+  );
+
+  rqc_gate_held_formal #(
+      .WIDTH($bits(leaked_group))
+  ) u_leaked_held (
+      .clk      (clk),
+      .checking (started_reg),
+      .test_mode(test_mode),
+      .en       (u.u_shot_stats.leaked_en),
+      .resets_n (rst_n && core_rst_n),
+      .group    (leaked_group)
   );
 
   rqc_gate_held_formal #(

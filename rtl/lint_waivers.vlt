@@ -84,10 +84,11 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*'lane_wake'*"
 // The readout's shot parities stay open until the results unit takes them
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rqc_top.v" -match "*res_*shot*"
 
-// Results: the widest writable results register (HIST_CFG) has 44 bits, so
-// the upper write data and strobes are not taken
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wdata'[63:44]*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wstrb'[7:6]*"
+// Results: the widest writable results register (HIST_CFG) has fields up to
+// bit 48, so the write data of its reserved bits and the top strobe are not
+// taken
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wdata'[63:49,47:44]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_results.v" -match "*'rb_wstrb'[7]*"
 
 // Filter derivation: the low bits dropped by the rounding shifts of A and B,
 // and the two top bits, which only copy the sign for every operand range

@@ -12,4 +12,5 @@ rtl/rqc_iq_fold.v
 rtl/rqc_iq_lead_fifo.v
 rtl/rqc_iq_tone.v
 rtl/rqc_iq_sums.v
+rtl/rqc_snapshot_read.v
 rtl/rqc_results.v

@@ -5,9 +5,10 @@
 // the end of the report cycle. The record tone of a window event with a credit
 // builds its record in that cycle, records are registered, stage in tone order
 // and drain one a cycle into the record FIFO. Closed shots feed the excited
-// counts and the histogram, windows feed the IQ sums, and the host reads all
-// of them as one snapshot taken at a shot boundary. Every large register group
-// sits behind a clock gate that opens only for the requests that change it.
+// and leaked counts and the histogram, windows feed the IQ sums, and the host
+// reads all of them as one snapshot taken at a shot boundary. Every large
+// register group sits behind a clock gate that opens only for the requests
+// that change it.
 module rqc_results #(
     parameter integer RECORD_DEPTH = `RQC_RECORD_DEPTH,
     parameter integer STAGE_DEPTH  = RECORD_DEPTH,
@@ -21,6 +22,7 @@ module rqc_results #(
     // readout
     input  wire [               `RQC_NUM_QUBITS-1:0] res_valid,
     input  wire [               `RQC_NUM_QUBITS-1:0] res_bit,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_leaked,
     input  wire [               `RQC_NUM_QUBITS-1:0] res_late,
     input  wire [               `RQC_NUM_QUBITS-1:0] res_gap,
     input  wire [   `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time,
@@ -67,8 +69,8 @@ module rqc_results #(
   localparam integer STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH[COUNT_W-1:0];
 
-  // Staged record: {line, shot, gap, late, bits, tones, time}
-  localparam integer STAGED_W = 1 + SHOT_W + 1 + 1 + 8 + 8 + TIME_W;
+  // Staged record: {line, shot, leaked, gap, late, bits, tones, time}
+  localparam integer STAGED_W = 1 + SHOT_W + 8 + 1 + 1 + 8 + 8 + TIME_W;
 
   // Register bus decode
   localparam [`RQC_AXI_ADDR_W-1:0] BASE_RESULTS = `RQC_BASE_RESULTS;
@@ -76,8 +78,6 @@ module rqc_results #(
   localparam [11:0] OFFSET_RESULT_END = 12'h080;
   localparam [`RQC_AXI_ADDR_W-1:0] BASE_HIST = `RQC_BASE_HIST;
   localparam [7:0] PAGE_HIST = BASE_HIST[19:12];
-  localparam [11:0] OFFSET_EXCITED = `RQC_RES_EXCITED;
-  localparam [11:0] OFFSET_IQ = `RQC_RES_IQ_SUM;
 
   // Statistics
   localparam integer STATS_W = `RQC_STATS_COUNT_W;
@@ -91,6 +91,7 @@ module rqc_results #(
   // Result registers
   reg [SEQ_W-1:0] result_seq[0:QUBITS-1];
   reg [QUBITS-1:0] result_bit;
+  reg [QUBITS-1:0] result_leaked;
   reg [QUBITS-1:0] result_late;
   reg [QUBITS-1:0] result_gap;
 
@@ -107,15 +108,17 @@ module rqc_results #(
   always @(posedge result_clk) begin
     for (q = 0; q < QUBITS; q = q + 1) begin
       if (!core_rst_n) begin
-        result_seq[q]  <= {SEQ_W{1'b0}};
-        result_bit[q]  <= 1'b0;
+        result_seq[q] <= {SEQ_W{1'b0}};
+        result_bit[q] <= 1'b0;
+        result_leaked[q] <= 1'b0;
         result_late[q] <= 1'b0;
-        result_gap[q]  <= 1'b0;
+        result_gap[q] <= 1'b0;
       end else if (res_valid[q]) begin
-        result_seq[q]  <= result_seq[q] + {{(SEQ_W - 1) {1'b0}}, 1'b1};
-        result_bit[q]  <= res_bit[q];
+        result_seq[q] <= result_seq[q] + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+        result_bit[q] <= res_bit[q];
+        result_leaked[q] <= res_leaked[q];
         result_late[q] <= res_late[q];
-        result_gap[q]  <= res_gap[q];
+        result_gap[q] <= res_gap[q];
       end
     end
   end
@@ -125,7 +128,7 @@ module rqc_results #(
   generate
     for (g = 0; g < QUBITS; g = g + 1) begin : g_result
       assign result_reg[RR_W*g+:RR_W] = {
-        result_seq[g], 5'b00000, result_gap[g], result_late[g], result_bit[g]
+        result_seq[g], 4'b0000, result_leaked[g], result_gap[g], result_late[g], result_bit[g]
       };
     end
   endgenerate
@@ -208,30 +211,34 @@ module rqc_results #(
   // Record build, one candidate per record tone of a window event. A record
   // tone that ran reports in W + 9 together with every other running tone of
   // its window, and those are the only reports of the cycle with its mask
-  // that carry a bit. A record tone that was muted has no running tones, so
+  // that carry a state. A record tone that was muted has no running tones, so
   // its record has no bits, and its flags hold for the whole window.
   reg [QUBITS-1:0] build_valid;
   reg [QUBITS*STAGED_W-1:0] build_data;
 
   always @(*) begin : build
     reg [7:0] tones;
+    reg [7:0] window;
     reg [7:0] bits;
+    reg [7:0] leaked;
     reg [SHOT_W-1:0] shot;
     integer u;
     for (q = 0; q < QUBITS; q = q + 1) begin
       l = q / TONES;
       tones = res_mask[8*q+:8];
       for (u = 0; u < TONES; u = u + 1) begin
-        bits[u] = tones[u] && res_valid[TONES*l+u] && res_bit[TONES*l+u] &&
-            res_mask[8*(TONES*l+u)+:8] == tones;
+        window[u] = tones[u] && res_valid[TONES*l+u] && res_mask[8*(TONES*l+u)+:8] == tones;
       end
+      bits   = window & res_bit[TONES*l+:TONES];
+      leaked = window & res_leaked[TONES*l+:TONES];
       if (res_late[q] || res_gap[q]) begin
-        bits = 8'd0;
+        bits   = 8'd0;
+        leaked = 8'd0;
       end
       shot = ahead[q] ? next_shot[l] : line_shots[l][SHOT_W-1:0];
       build_valid[q] = core_rst_n && res_valid[q] && res_record[q] && res_credit[q];
       build_data[STAGED_W*q+:STAGED_W] = {
-        l[0], shot, res_record_gap[q], res_late[q], bits, tones, res_time[TIME_W*q+:TIME_W]
+        l[0], shot, leaked, res_record_gap[q], res_late[q], bits, tones, res_time[TIME_W*q+:TIME_W]
       };
     end
   end
@@ -368,12 +375,14 @@ module rqc_results #(
   wire [7:0] staged_bits = staged_head[TIME_W+8+:8];
   wire staged_late = staged_head[TIME_W+16];
   wire staged_gap = staged_head[TIME_W+17];
-  wire [SHOT_W-1:0] staged_shot = staged_head[TIME_W+18+:SHOT_W];
+  wire [7:0] staged_leaked = staged_head[TIME_W+18+:8];
+  wire [SHOT_W-1:0] staged_shot = staged_head[TIME_W+26+:SHOT_W];
   wire staged_line = staged_head[STAGED_W-1];
   wire [REC_W-1:0] record = {
     1'b1,
     staged_shot,
-    13'd0,
+    staged_leaked,
+    5'd0,
     staged_line,
     staged_gap,
     staged_late,
@@ -433,6 +442,7 @@ module rqc_results #(
   // Statistics configuration and snapshot requests, written in the request
   // cycle
   reg [HIST_CFG_W-1:0] hist_cfg_reg;
+  reg hist_ternary_reg;
 
   wire stats_write = rb_res_req && rb_we && rb_addr[19:12] == PAGE_RESULTS;
   wire hist_cfg_write = stats_write && rb_addr[11:0] == `RQC_RES_HIST_CFG;
@@ -440,6 +450,8 @@ module rqc_results #(
   wire snap_take = snapshot_write && rb_wdata[`RQC_RES_SNAP_TAKE];
   wire snap_clear = snapshot_write && rb_wdata[`RQC_RES_SNAP_CLEAR];
   wire [HIST_CFG_W-1:0] hist_cfg_merged;
+  wire hist_ternary_merged = rb_wstrb[`RQC_RES_HIST_TERNARY/8] ? rb_wdata[`RQC_RES_HIST_TERNARY] :
+      hist_ternary_reg;
 
   genvar b;
 
@@ -463,11 +475,19 @@ module rqc_results #(
 
   always @(posedge bus_clk) begin
     if (!rst_n) begin
-      hist_cfg_reg <= {HIST_CFG_W{1'b0}};
+      hist_cfg_reg     <= {HIST_CFG_W{1'b0}};
+      hist_ternary_reg <= 1'b0;
     end else if (hist_cfg_write) begin
-      hist_cfg_reg <= hist_cfg_merged;
+      hist_cfg_reg     <= hist_cfg_merged;
+      hist_ternary_reg <= hist_ternary_merged;
     end
   end
+
+  // The shot statistics take HIST_CFG with a write of this cycle already in,
+  // so the new setting applies from the cycle after the write cycle, as a
+  // register write does elsewhere.
+  wire [HIST_CFG_W-1:0] hist_cfg_now = hist_cfg_write ? hist_cfg_merged : hist_cfg_reg;
+  wire hist_ternary_now = hist_cfg_write ? hist_ternary_merged : hist_ternary_reg;
 
   // Core stopped or halted with the block drained
   reg core_idle_reg;
@@ -503,6 +523,7 @@ module rqc_results #(
   wire [STATS_W-1:0] snap_counted;
   wire [STATS_W-1:0] snap_lost;
   wire [QUBITS*STATS_W-1:0] snap_excited;
+  wire [QUBITS*STATS_W-1:0] snap_leaked;
 
   rqc_shot_stats #(
       .STATS_QUBITS(STATS_QUBITS),
@@ -514,12 +535,14 @@ module rqc_results #(
       .test_mode   (test_mode),
       .res_valid   (res_valid),
       .res_bit     (res_bit),
+      .res_leaked  (res_leaked),
       .res_ahead   (ahead),
       .res_marker  (res_marker),
       .line_shots  ({line_shots[1], line_shots[0]}),
       .core_idle   (core_idle_reg),
-      .hist_sel    (hist_cfg_reg[`RQC_RES_HIST_SEL]),
-      .hist_count  (hist_cfg_reg[`RQC_RES_HIST_COUNT]),
+      .hist_sel    (hist_cfg_now[`RQC_RES_HIST_SEL]),
+      .hist_count  (hist_cfg_now[`RQC_RES_HIST_COUNT]),
+      .hist_ternary(hist_ternary_now),
       .snap_take   (snap_take),
       .snap_clear  (snap_clear),
       .fold_own    (fold_own),
@@ -543,7 +566,8 @@ module rqc_results #(
       .snap_end    (snap_end),
       .snap_counted(snap_counted),
       .snap_lost   (snap_lost),
-      .snap_excited(snap_excited)
+      .snap_excited(snap_excited),
+      .snap_leaked (snap_leaked)
   );
 
   // Histogram, the host reads the frozen copy once the snapshot is ready
@@ -627,27 +651,27 @@ module rqc_results #(
     end
   end
 
-  // Snapshot words, zero until the snapshot is ready
-  wire [ 3:0] stats_index = rb_addr[6:3];
-  wire [ 3:0] iq_index = rb_addr[8:5];
-  reg  [63:0] snapshot_word;
-  reg  [63:0] excited_word;
-  reg  [63:0] iq_word;
+  // Snapshot words
+  wire [63:0] snapshot_rdata;
 
-  always @(*) begin
-    snapshot_word = 64'd0;
-    snapshot_word[`RQC_RES_SNAP_READY] = snap_ready;
-    snapshot_word[`RQC_RES_SNAP_BUSY] = snap_busy;
-    snapshot_word[`RQC_RES_SNAP_END] = snap_busy ? {STATS_W{1'b0}} : snap_end;
-    excited_word = 64'd0;
-    excited_word[`RQC_RES_EXCITED_COUNT] = snap_excited[{stats_index, 5'd0}+:STATS_W];
-    case (rb_addr[4:3])
-      2'd0: iq_word = snap_i[{iq_index, 6'd0}+:IQ_W];
-      2'd1: iq_word = snap_q[{iq_index, 6'd0}+:IQ_W];
-      2'd2: iq_word = {32'd0, snap_windows[{iq_index, 5'd0}+:STATS_W]};
-      default: iq_word = 64'd0;
-    endcase
-  end
+  rqc_snapshot_read #(
+      .QUBITS (QUBITS),
+      .COUNT_W(STATS_W),
+      .SUM_W  (IQ_W)
+  ) u_snapshot_read (
+      .offset      (rb_addr[11:0]),
+      .snap_ready  (snap_ready),
+      .snap_busy   (snap_busy),
+      .snap_end    (snap_end),
+      .snap_counted(snap_counted),
+      .snap_lost   (snap_lost),
+      .snap_excited(snap_excited),
+      .snap_leaked (snap_leaked),
+      .snap_i      (snap_i),
+      .snap_q      (snap_q),
+      .snap_windows(snap_windows),
+      .rdata       (snapshot_rdata)
+  );
 
   reg [63:0] read_data;
 
@@ -658,10 +682,6 @@ module rqc_results #(
     end else if (rb_addr[19:12] == PAGE_RESULTS) begin
       if (rb_addr[11:0] < OFFSET_RESULT_END) begin
         read_data[RR_W-1:0] = request_result;
-      end else if (rb_addr[11:7] == OFFSET_EXCITED[11:7]) begin
-        read_data = snap_ready ? excited_word : 64'd0;
-      end else if (rb_addr[11:9] == OFFSET_IQ[11:9]) begin
-        read_data = snap_ready ? iq_word : 64'd0;
       end else begin
         case (rb_addr[11:0])
           `RQC_RES_RECORD_LO: read_data = request_empty ? 64'd0 : head_record[63:0];
@@ -672,13 +692,11 @@ module rqc_results #(
           end
           `RQC_RES_SHOT_COUNT: read_data[SHOTS_W-1:0] = shot_count;
           `RQC_RES_RECORD_DROPS: read_data[`RQC_RES_DROPS_W-1:0] = record_drops;
-          `RQC_RES_HIST_CFG: read_data[HIST_CFG_W-1:0] = hist_cfg_reg;
-          `RQC_RES_SNAPSHOT: read_data = snapshot_word;
-          `RQC_RES_SNAP_SHOTS: begin
-            read_data[`RQC_RES_SNAP_COUNTED] = snap_ready ? snap_counted : {STATS_W{1'b0}};
-            read_data[`RQC_RES_SNAP_LOST] = snap_ready ? snap_lost : {STATS_W{1'b0}};
+          `RQC_RES_HIST_CFG: begin
+            read_data[HIST_CFG_W-1:0] = hist_cfg_reg;
+            read_data[`RQC_RES_HIST_TERNARY] = hist_ternary_reg;
           end
-          default: read_data = 64'd0;
+          default: read_data = snapshot_rdata;
         endcase
       end
     end

@@ -1,15 +1,15 @@
 `include "rqc_defs.vh"
 
-// Shot bits of one feedline, waiting for the other feedline and for the
-// statistics pipeline. We keep the bits of up to DEPTH shots. A shot that comes
-// while we are full, or behind such a shot, is only counted, so both feedlines
-// stay paired shot by shot and that shot leaves as lost. The lost count is 16
-// bits, far above the few hundred shots one feedline can lead by, because a
-// window ends at most 5,119 samples after its shot's marker time and issue
-// takes three cycles a shot.
+// Shot states of one feedline, waiting for the other feedline and for the
+// statistics pipeline. We keep the states of up to DEPTH shots. A shot that
+// comes while we are full, or behind such a shot, is only counted, so both
+// feedlines stay paired shot by shot and that shot leaves as lost. The lost
+// count is 16 bits, far above the few hundred shots one feedline can lead by,
+// because a window ends at most 5,119 samples after its shot's marker time and
+// issue takes three cycles a shot.
 module rqc_shot_fifo #(
     parameter integer DEPTH   = `RQC_STATS_LAG_DEPTH,
-    parameter integer WIDTH   = `RQC_RO_TONES,
+    parameter integer WIDTH   = 2 * `RQC_RO_TONES,
     parameter integer COUNT_W = `RQC_STATS_COUNT_W,
     parameter integer LOST_W  = 16
 ) (
@@ -18,14 +18,14 @@ module rqc_shot_fifo #(
     input  wire               core_rst_n,
     input  wire               test_mode,
     input  wire               push,
-    input  wire [  WIDTH-1:0] push_bits,
+    input  wire [  WIDTH-1:0] push_states,
     input  wire               pop,
     input  wire               truncate,
     input  wire [COUNT_W-1:0] truncate_total,
     output wire               push_lost,
     output wire               head_valid,
     output wire               head_lost,
-    output wire [  WIDTH-1:0] head_bits,
+    output wire [  WIDTH-1:0] head_states,
     output wire [COUNT_W-1:0] total
 );
 
@@ -68,7 +68,7 @@ module rqc_shot_fifo #(
 
   always @(posedge entry_clk) begin
     if (push_keep && !truncate) begin
-      entry[tail_reg] <= push_bits;
+      entry[tail_reg] <= push_states;
     end
   end
 
@@ -109,9 +109,9 @@ module rqc_shot_fifo #(
     end
   end
 
-  assign head_valid = held_any || lost_any;
-  assign head_lost  = !held_any;
-  assign head_bits  = entry[head_reg];
-  assign total      = held_wide + {{(COUNT_W - LOST_W) {1'b0}}, lost_reg};
+  assign head_valid  = held_any || lost_any;
+  assign head_lost   = !held_any;
+  assign head_states = entry[head_reg];
+  assign total       = held_wide + {{(COUNT_W - LOST_W) {1'b0}}, lost_reg};
 
 endmodule

@@ -1,20 +1,22 @@
 `include "rqc_defs.vh"
 
-// Shot bits, excited counts and the snapshot boundary.
-// Each feedline keeps the last result bit of every tone in its open shot, and
-// in the shot after it for reports that come ahead of the closing marker. At
-// the marker it queues the open shot's bits, together with that shot's reports
+// Shot states, excited and leaked counts and the snapshot boundary.
+// Each feedline keeps the last state of every tone in its open shot, and in
+// the shot after it for reports that come ahead of the closing marker. At the
+// marker it queues the open shot's states, together with that shot's reports
 // of the marker's own cycle. Once both feedlines have a shot we pair them,
-// count excited qubits and hand the histogram bin on. A snapshot request picks a boundary shot,
-// tells the IQ sums when the shot before it closes, and sends a token down the
-// histogram pipeline right behind the last shot before it.
+// count excited and leaked qubits and form the histogram bin over two cycles.
+// A snapshot request picks a boundary shot, tells the IQ sums when the shot
+// before it closes, and sends a token down the histogram pipeline right
+// behind the last shot before it.
 module rqc_shot_stats #(
     parameter integer QUBITS       = `RQC_NUM_QUBITS,
     parameter integer STATS_QUBITS = `RQC_NUM_QUBITS,
     parameter integer TONES        = `RQC_RO_TONES,
     parameter integer COUNT_W      = `RQC_STATS_COUNT_W,
     parameter integer BIN_W        = `RQC_HIST_BIN_W,
-    parameter integer LAG_DEPTH    = `RQC_STATS_LAG_DEPTH
+    parameter integer LAG_DEPTH    = `RQC_STATS_LAG_DEPTH,
+    parameter integer SEL_W        = 4 * `RQC_HIST_MAX_QUBITS
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -23,14 +25,16 @@ module rqc_shot_stats #(
     // readout
     input  wire [        QUBITS-1:0] res_valid,
     input  wire [        QUBITS-1:0] res_bit,
+    input  wire [        QUBITS-1:0] res_leaked,
     input  wire [        QUBITS-1:0] res_ahead,
     input  wire [               1:0] res_marker,
     input  wire [     2*COUNT_W-1:0] line_shots,
     // core stopped or halted and the block drained
     input  wire                      core_idle,
     // configuration and requests
-    input  wire [       4*BIN_W-1:0] hist_sel,
+    input  wire [         SEL_W-1:0] hist_sel,
     input  wire [               3:0] hist_count,
+    input  wire                      hist_ternary,
     input  wire                      snap_take,
     input  wire                      snap_clear,
     // IQ sums
@@ -57,7 +61,8 @@ module rqc_shot_stats #(
     output reg  [       COUNT_W-1:0] snap_end,
     output reg  [       COUNT_W-1:0] snap_counted,
     output reg  [       COUNT_W-1:0] snap_lost,
-    output wire [QUBITS*COUNT_W-1:0] snap_excited
+    output wire [QUBITS*COUNT_W-1:0] snap_excited,
+    output wire [QUBITS*COUNT_W-1:0] snap_leaked
 );
 
   localparam integer LINES = 2;
@@ -67,41 +72,65 @@ module rqc_shot_stats #(
   localparam [2:0] SNAP_ARM = 3'd3;
   localparam [2:0] SNAP_WAIT = 3'd4;
   localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  localparam integer STATES_W = 2 * QUBITS;
+  localparam integer LINE_STATES_W = 2 * TONES;
 
   integer q;
   integer k;
   genvar g;
 
-  // Open shot of each feedline and the shot after it. Reports of the open
-  // shot in a marker's cycle go with the shot it closes, and the next shot's
-  // bits become the open ones.
-  reg  [QUBITS-1:0] open_bits_reg;
-  reg  [QUBITS-1:0] next_bits_reg;
-  reg  [ LINES-1:0] open_any_reg;
-  reg  [ LINES-1:0] next_any_reg;
-  wire [QUBITS-1:0] open_valid = res_valid & ~res_ahead;
-  wire [QUBITS-1:0] next_valid = res_valid & res_ahead;
-  wire [QUBITS-1:0] shot_bits = (open_valid & res_bit) | (~open_valid & open_bits_reg);
-  wire [QUBITS-1:0] next_bits = (next_valid & res_bit) | (~next_valid & next_bits_reg);
-  wire [ LINES-1:0] open_seen;
-  wire [ LINES-1:0] next_seen;
+  // Open shot of each feedline and the shot after it, with the state of
+  // qubit q in bits [2q+1:2q]. Reports of the open shot in a marker's cycle
+  // go with the shot it closes, and the next shot's states become the open
+  // ones.
+  reg  [STATES_W-1:0] open_states_reg;
+  reg  [STATES_W-1:0] next_states_reg;
+  reg  [STATES_W-1:0] shot_states;
+  reg  [STATES_W-1:0] next_states;
+  reg  [   LINES-1:0] open_any_reg;
+  reg  [   LINES-1:0] next_any_reg;
+  wire [  QUBITS-1:0] open_valid = res_valid & ~res_ahead;
+  wire [  QUBITS-1:0] next_valid = res_valid & res_ahead;
+  wire [   LINES-1:0] open_seen;
+  wire [   LINES-1:0] next_seen;
+
+  always @(*) begin
+    for (q = 0; q < QUBITS; q = q + 1) begin
+      shot_states[2*q+:2] = open_valid[q] ? {res_leaked[q], res_bit[q]} : open_states_reg[2*q+:2];
+      next_states[2*q+:2] = next_valid[q] ? {res_leaked[q], res_bit[q]} : next_states_reg[2*q+:2];
+    end
+  end
 
   assign open_seen[0] = open_any_reg[0] || |open_valid[0+:TONES];
   assign open_seen[1] = open_any_reg[1] || |open_valid[TONES+:TONES];
   assign next_seen[0] = next_any_reg[0] || |next_valid[0+:TONES];
   assign next_seen[1] = next_any_reg[1] || |next_valid[TONES+:TONES];
 
-  always @(posedge clk) begin
+  // The states, and the states queued at a marker, only move with a report
+  // or a marker
+  reg  [STATES_W-1:0] push_states_reg;
+
+  wire                open_en = |res_valid || |res_marker || !core_rst_n || !rst_n;
+  wire                open_clk;
+
+  rqc_clock_gate u_open_gate (
+      .clk    (clk),
+      .en     (open_en),
+      .test_en(test_mode),
+      .gclk   (open_clk)
+  );
+
+  always @(posedge open_clk) begin
     for (q = 0; q < QUBITS; q = q + 1) begin
       if (!core_rst_n) begin
-        open_bits_reg[q] <= 1'b0;
-        next_bits_reg[q] <= 1'b0;
+        open_states_reg[2*q+:2] <= 2'd0;
+        next_states_reg[2*q+:2] <= 2'd0;
       end else if (res_marker[q/TONES]) begin
-        open_bits_reg[q] <= next_bits[q];
-        next_bits_reg[q] <= 1'b0;
+        open_states_reg[2*q+:2] <= next_states[2*q+:2];
+        next_states_reg[2*q+:2] <= 2'd0;
       end else begin
-        open_bits_reg[q] <= shot_bits[q];
-        next_bits_reg[q] <= next_bits[q];
+        open_states_reg[2*q+:2] <= shot_states[2*q+:2];
+        next_states_reg[2*q+:2] <= next_states[2*q+:2];
       end
     end
   end
@@ -124,7 +153,6 @@ module rqc_shot_stats #(
   // trim is two 32-bit subtractions. Pairing goes on in the first cycle of
   // a core reset, because closed shots are kept, and pauses while we trim.
   reg [LINES-1:0] push_reg;
-  reg [QUBITS-1:0] push_bits_reg;
   reg trim_reg;
 
   always @(posedge clk) begin
@@ -137,10 +165,10 @@ module rqc_shot_stats #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge open_clk) begin
     for (q = 0; q < QUBITS; q = q + 1) begin
       if (res_marker[q/TONES]) begin
-        push_bits_reg[q] <= shot_bits[q];
+        push_states_reg[2*q+:2] <= shot_states[2*q+:2];
       end
     end
   end
@@ -149,7 +177,7 @@ module rqc_shot_stats #(
 
   wire [LINES-1:0] head_valid;
   wire [LINES-1:0] head_lost;
-  wire [QUBITS-1:0] head_bits;
+  wire [STATES_W-1:0] head_states;
   wire [COUNT_W-1:0] total[0:LINES-1];
   wire [COUNT_W-1:0] total_kept = (total[0] < total[1]) ? total[0] : total[1];
   wire pair_pop;
@@ -158,7 +186,7 @@ module rqc_shot_stats #(
     for (g = 0; g < LINES; g = g + 1) begin : g_line
       rqc_shot_fifo #(
           .DEPTH  (LAG_DEPTH),
-          .WIDTH  (TONES),
+          .WIDTH  (LINE_STATES_W),
           .COUNT_W(COUNT_W)
       ) u_fifo (
           .clk           (clk),
@@ -166,14 +194,14 @@ module rqc_shot_stats #(
           .core_rst_n    (core_rst_n),
           .test_mode     (test_mode),
           .push          (push_reg[g]),
-          .push_bits     (push_bits_reg[TONES*g+:TONES]),
+          .push_states   (push_states_reg[LINE_STATES_W*g+:LINE_STATES_W]),
           .push_lost     (shot_lost[g]),
           .pop           (pair_pop),
           .truncate      (trim_reg),
           .truncate_total(total_kept),
           .head_valid    (head_valid[g]),
           .head_lost     (head_lost[g]),
-          .head_bits     (head_bits[TONES*g+:TONES]),
+          .head_states   (head_states[LINE_STATES_W*g+:LINE_STATES_W]),
           .total         (total[g])
       );
     end
@@ -340,10 +368,9 @@ module rqc_shot_stats #(
 
   // Pairing. The token goes in once every shot before the boundary has been
   // paired, and ahead of the first shot after it.
-  reg s_valid_reg;
-  reg s_token_reg;
-  reg s_lost_reg;
-  reg [QUBITS-1:0] s_bits_reg;
+  reg  s_valid_reg;
+  reg  s_token_reg;
+  reg  s_lost_reg;
 
   wire token_due = token_pending_reg && popped_reg == target_reg;
   wire s_drop = !s_token_reg && s_lost_reg;
@@ -378,18 +405,52 @@ module rqc_shot_stats #(
     end
     if (load_shot) begin
       s_lost_reg <= head_lost != {LINES{1'b0}};
-      s_bits_reg <= head_bits;
     end
   end
 
-  // Histogram bin: bit k is the bit of the k-th chosen qubit
+  // Histogram bin, first cycle. The bin pipeline starts as a shot is paired,
+  // so HIST_CFG is taken whole once per shot, here. In binary mode bit k is
+  // the state-1 bit of the k-th chosen qubit. In ternary mode the six digits
+  // are summed in pairs, d0 + 3 d1, d2 + 3 d3 and d4 + 3 d5, and a COUNT
+  // above 6 acts as 6.
+  localparam integer DIGITS = `RQC_HIST_TERNARY_MAX_QUBITS;
+  localparam integer PAIR_W = 4;
+  localparam integer PARTIAL_W = PAIR_W * DIGITS / 2;
+
+  reg [2*DIGITS-1:0] digits;
+  reg [   BIN_W-1:0] binary_bin;
+  reg [PARTIAL_W-1:0] pairs;
+
   always @(*) begin
-    hist_bin = {BIN_W{1'b0}};
+    binary_bin = {BIN_W{1'b0}};
     for (k = 0; k < BIN_W; k = k + 1) begin
       if (hist_count > k[3:0]) begin
-        hist_bin[k] = s_bits_reg[hist_sel[4*k+:4]];
+        binary_bin[k] = head_states[{hist_sel[4*k+:4], 1'b0}];
       end
     end
+    for (k = 0; k < DIGITS; k = k + 1) begin
+      digits[2*k+:2] = hist_count > k[3:0] ? head_states[{hist_sel[4*k+:4], 1'b0}+:2] : 2'd0;
+    end
+    for (k = 0; k < DIGITS / 2; k = k + 1) begin
+      pairs[PAIR_W*k+:PAIR_W] = {2'b00, digits[4*k+:2]} + {1'b0, digits[4*k+2+:2], 1'b0} +
+          {2'b00, digits[4*k+2+:2]};
+    end
+  end
+
+  // Stage S: the shot's states, its mode and the first half of its bin
+  reg [STATES_W-1:0] s_states_reg;
+  reg s_ternary_reg;
+  reg [PARTIAL_W-1:0] s_partial_reg;
+
+  // Histogram bin, second cycle: p0 + 9 p1 + 81 p2, at most 728
+  wire [PAIR_W-1:0] pair0 = s_partial_reg[0+:PAIR_W];
+  wire [PAIR_W-1:0] pair1 = s_partial_reg[PAIR_W+:PAIR_W];
+  wire [PAIR_W-1:0] pair2 = s_partial_reg[2*PAIR_W+:PAIR_W];
+  wire [9:0] ternary_bin = {6'd0, pair0} + {3'd0, pair1, 3'd0} + {6'd0, pair1} + {pair2, 6'd0} +
+      {2'd0, pair2, 4'd0} + {6'd0, pair2};
+
+  always @(*) begin
+    hist_bin = s_ternary_reg ? ternary_bin[BIN_W-1:0] : s_partial_reg[BIN_W-1:0];
   end
 
   assign hist_valid = s_valid_reg && !s_drop;
@@ -397,22 +458,38 @@ module rqc_shot_stats #(
   assign hist_copy  = live_copy_reg;
 
   // Counts of the live interval, moved to the snapshot by the token. The live
-  // counts and popped_reg only change with a shot in S or a pair to pop, and
-  // the snapshot words only with the token in S, so each set has its gate.
+  // counts, popped_reg and stage S's data only change with a shot in S or a
+  // pair to pop, and the snapshot words only with the token in S, so each
+  // set has its gate. The leaked counts have a gate of their own, which
+  // opens only for a shot with a leaked qubit or the token, so that they
+  // hold still while every tone runs in two-state mode.
   localparam integer EXCITED_W = STATS_QUBITS * COUNT_W;
 
   wire token_go = s_go && s_token_reg;
   wire shot_go = s_go && !s_token_reg && !s_lost_reg;
   wire lost_go = s_go && s_drop;
+  reg  s_leaked_any;
+
+  always @(*) begin
+    s_leaked_any = 1'b0;
+    for (q = 0; q < STATS_QUBITS; q = q + 1) begin
+      s_leaked_any = s_leaked_any || s_states_reg[2*q+1];
+    end
+  end
 
   reg [COUNT_W-1:0] live_counted_reg;
   reg [COUNT_W-1:0] live_lost_reg;
   reg [EXCITED_W-1:0] live_excited_reg;
+  reg [EXCITED_W-1:0] live_leaked_reg;
   reg [EXCITED_W-1:0] snap_excited_reg;
+  reg [EXCITED_W-1:0] snap_leaked_reg;
 
   wire live_en = s_valid_reg || head_valid == {LINES{1'b1}} || !core_rst_n || !rst_n;
+  wire leaked_en = (s_valid_reg && (s_token_reg || (!s_lost_reg && s_leaked_any))) || !core_rst_n ||
+      !rst_n;
   wire snap_en = (s_valid_reg && s_token_reg) || !core_rst_n || !rst_n;
   wire live_clk;
+  wire leaked_clk;
   wire snap_clk;
 
   rqc_clock_gate u_live_gate (
@@ -422,12 +499,27 @@ module rqc_shot_stats #(
       .gclk   (live_clk)
   );
 
+  rqc_clock_gate u_leaked_gate (
+      .clk    (clk),
+      .en     (leaked_en),
+      .test_en(test_mode),
+      .gclk   (leaked_clk)
+  );
+
   rqc_clock_gate u_snap_gate (
       .clk    (clk),
       .en     (snap_en),
       .test_en(test_mode),
       .gclk   (snap_clk)
   );
+
+  always @(posedge live_clk) begin
+    if (load_shot) begin
+      s_states_reg  <= head_states;
+      s_ternary_reg <= hist_ternary;
+      s_partial_reg <= hist_ternary ? pairs : {{(PARTIAL_W - BIN_W) {1'b0}}, binary_bin};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -459,9 +551,21 @@ module rqc_shot_stats #(
           live_lost_reg <= live_lost_reg + ONE;
         end
         for (q = 0; q < STATS_QUBITS; q = q + 1) begin
-          if (shot_go && s_bits_reg[q]) begin
+          if (shot_go && s_states_reg[2*q]) begin
             live_excited_reg[COUNT_W*q+:COUNT_W] <= live_excited_reg[COUNT_W*q+:COUNT_W] + ONE;
           end
+        end
+      end
+    end
+  end
+
+  always @(posedge leaked_clk) begin
+    if (!rst_n || token_go) begin
+      live_leaked_reg <= {EXCITED_W{1'b0}};
+    end else begin
+      for (q = 0; q < STATS_QUBITS; q = q + 1) begin
+        if (shot_go && s_states_reg[2*q+1]) begin
+          live_leaked_reg[COUNT_W*q+:COUNT_W] <= live_leaked_reg[COUNT_W*q+:COUNT_W] + ONE;
         end
       end
     end
@@ -473,20 +577,24 @@ module rqc_shot_stats #(
       snap_counted     <= {COUNT_W{1'b0}};
       snap_lost        <= {COUNT_W{1'b0}};
       snap_excited_reg <= {EXCITED_W{1'b0}};
+      snap_leaked_reg  <= {EXCITED_W{1'b0}};
     end else if (token_go) begin
       snap_end         <= target_reg;
       snap_counted     <= live_counted_reg;
       snap_lost        <= live_lost_reg;
       snap_excited_reg <= live_excited_reg;
+      snap_leaked_reg  <= live_leaked_reg;
     end
   end
 
-  // Excited counts read zero for the qubits without statistics
+  // Excited and leaked counts read zero for the qubits without statistics
   generate
     if (STATS_QUBITS < QUBITS) begin : g_unused
       assign snap_excited = {{((QUBITS - STATS_QUBITS) * COUNT_W) {1'b0}}, snap_excited_reg};
+      assign snap_leaked  = {{((QUBITS - STATS_QUBITS) * COUNT_W) {1'b0}}, snap_leaked_reg};
     end else begin : g_all
       assign snap_excited = snap_excited_reg;
+      assign snap_leaked  = snap_leaked_reg;
     end
   endgenerate
 

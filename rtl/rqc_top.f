@@ -61,6 +61,7 @@ rtl/rqc_iq_fold.v
 rtl/rqc_iq_lead_fifo.v
 rtl/rqc_iq_tone.v
 rtl/rqc_iq_sums.v
+rtl/rqc_snapshot_read.v
 rtl/rqc_results.v
 rtl/rqc_power.v
 rtl/rqc_err_info_select.v

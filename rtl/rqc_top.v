@@ -238,6 +238,7 @@ module rqc_top #(
   // Results
   wire [                                     `RQC_NUM_QUBITS-1:0] res_valid;
   wire [                                     `RQC_NUM_QUBITS-1:0] res_bit;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_leaked;
   wire [                                     `RQC_NUM_QUBITS-1:0] res_late;
   wire [                                     `RQC_NUM_QUBITS-1:0] res_gap;
   wire [                                  `RQC_NUM_QUBITS*32-1:0] res_i;
@@ -873,6 +874,9 @@ module rqc_top #(
       .busy           (lane_busy[LANE_ACQ0+:`RQC_NUM_ACQ_LINES])
   );
 
+  // Tied off until the readout reports state 2
+  assign res_leaked = {`RQC_NUM_QUBITS{1'b0}};
+
   // Results
   rqc_results u_results (
       .clk            (clk),
@@ -881,6 +885,7 @@ module rqc_top #(
       .test_mode      (test_mode_reg),
       .res_valid      (res_valid),
       .res_bit        (res_bit),
+      .res_leaked     (res_leaked),
       .res_late       (res_late),
       .res_gap        (res_gap),
       .res_time       (res_time),

@@ -75,13 +75,16 @@ module rqc_histogram_chk #(
   assert property (disable iff (!rst_n) a_valid_reg && !a_token_reg && c_valid_reg && !c_token_reg &&
       a_copy_reg == c_copy_reg && a_bin_reg == c_bin_reg |-> !bank_conflict);
 
-  // A held update stays. Its bin may follow a HIST_CFG write while it waits.
+  // A held update stays, its bin included, because the bin is formed from
+  // the HIST_CFG setting of the cycle its shot was paired in
   a_update_held :
   assert property (disable iff (!rst_n) upd_valid && !upd_ready |=> upd_valid && $stable(
       upd_token
   ) && $stable(
       upd_copy
-  ));
+  ) && (upd_token || $stable(
+      upd_bin
+  )));
 
   // A token comes out of the pipeline three cycles after it went in
   a_token_latency :

@@ -1,4 +1,5 @@
 // Bound checker of the results unit: record FIFO, staging order and credits
+`include "rqc_defs.vh"
 module rqc_results_chk #(
     parameter int QUBITS = 16,
     parameter int DEPTH = 32,
@@ -11,6 +12,8 @@ module rqc_results_chk #(
     input logic                       rst_n,
     input logic                       core_rst_n,
     input logic [         QUBITS-1:0] res_valid,
+    input logic [         QUBITS-1:0] res_bit,
+    input logic [         QUBITS-1:0] res_leaked,
     input logic [                1:0] res_marker,
     input logic [                1:0] res_marker_shot,
     input logic [                1:0] open_parity_reg,
@@ -26,7 +29,10 @@ module rqc_results_chk #(
     input logic [        COUNT_W-1:0] credits_free,
     input logic                       rb_res_req,
     input logic                       rb_res_ack,
-    input logic [      QUBITS*16-1:0] result_reg
+    input logic [      QUBITS*16-1:0] result_reg,
+    input logic                       hist_cfg_write,
+    input logic [               44:0] hist_cfg_now,
+    input logic [               44:0] hist_cfg_held
 );
 
   default clocking cb @(posedge clk);
@@ -67,6 +73,23 @@ module rqc_results_chk #(
   assert property (disable iff (!rst_n) rb_res_req |-> ##2 rb_res_ack);
   a_ack_request :
   assert property (disable iff (!rst_n) rb_res_ack |-> $past(rb_res_req, 2));
+
+  // A tone reports state 0, 1 or 2, never both state bits, and so does
+  // every result register
+  a_state_reported :
+  assert property (disable iff (!rst_n || !core_rst_n) (res_valid & res_bit & res_leaked) == '0);
+
+  for (genvar q = 0; q < QUBITS; q++) begin : g_state
+    a_state_held :
+    assert property (disable iff (!rst_n || !core_rst_n)
+        !(result_reg[16*q+`RQC_RR_BIT] && result_reg[16*q+`RQC_RR_LEAKED]));
+  end
+
+  // The statistics take HIST_CFG whole, as it reads from the next cycle on
+  a_hist_cfg_whole :
+  assert property (disable iff (!rst_n) !hist_cfg_write |-> hist_cfg_now == hist_cfg_held);
+  a_hist_cfg_written :
+  assert property (disable iff (!rst_n) hist_cfg_write |=> hist_cfg_held == $past(hist_cfg_now));
 
   // Result sequence numbers step by one per report
   logic [7:0] expected_seq[QUBITS];
@@ -146,6 +169,8 @@ bind rqc_results rqc_results_chk #(
     .rst_n          (rst_n),
     .core_rst_n     (core_rst_n),
     .res_valid      (res_valid),
+    .res_bit        (res_bit),
+    .res_leaked     (res_leaked),
     .res_marker     (res_marker),
     .res_marker_shot(res_marker_shot),
     .open_parity_reg(open_parity_reg),
@@ -161,5 +186,8 @@ bind rqc_results rqc_results_chk #(
     .credits_free   (credits_free),
     .rb_res_req     (rb_res_req),
     .rb_res_ack     (rb_res_ack),
-    .result_reg     (result_reg)
+    .result_reg     (result_reg),
+    .hist_cfg_write (hist_cfg_write),
+    .hist_cfg_now   ({hist_ternary_now, hist_cfg_now}),
+    .hist_cfg_held  ({hist_ternary_reg, hist_cfg_reg})
 );

@@ -10,6 +10,7 @@ module rqc_results_cover #(
     input logic               rst_n,
     input logic               core_rst_n,
     input logic [       15:0] res_valid,
+    input logic [       15:0] res_leaked,
     input logic [        5:0] credits_free,
     input logic [COUNT_W-1:0] held,
     input logic               request,
@@ -23,7 +24,10 @@ module rqc_results_cover #(
     input logic               hist_ready,
     input logic               hist_token,
     input logic [  BIN_W-1:0] hist_bin,
-    input logic               hist_copy
+    input logic               hist_copy,
+    input logic               hist_ternary,
+    input logic               cfg_write,
+    input logic               shot_in_s
 );
 
   localparam logic [19:0] RECORD_HI = `RQC_BASE_RESULTS + 20'(`RQC_RES_RECORD_HI);
@@ -65,6 +69,16 @@ module rqc_results_cover #(
   cover property (@(posedge clk) rst_n && bin_counted && bin_counted_before &&
       hist_bin == bin_before && hist_copy == copy_before);
 
+  cp_results_leaked_report :
+  cover property (@(posedge clk) live && |(res_valid & res_leaked));
+
+  cp_results_ternary_top_bin :
+  cover property (@(posedge clk) rst_n && bin_counted && hist_ternary &&
+      32'(hist_bin) == 32'(`RQC_HIST_TERNARY_BINS - 1));
+
+  cp_results_cfg_write_in_pipeline :
+  cover property (@(posedge clk) live && cfg_write && shot_in_s);
+
 endmodule
 
 bind rqc_results rqc_results_cover #(
@@ -77,6 +91,7 @@ bind rqc_results rqc_results_cover #(
     .rst_n        (rst_n),
     .core_rst_n   (core_rst_n),
     .res_valid    (res_valid),
+    .res_leaked   (res_leaked),
     .credits_free (credits_free),
     .held         (held),
     .request      (request_reg),
@@ -90,5 +105,8 @@ bind rqc_results rqc_results_cover #(
     .hist_ready   (u_histogram.upd_ready),
     .hist_token   (u_histogram.upd_token),
     .hist_bin     (u_histogram.upd_bin),
-    .hist_copy    (u_histogram.upd_copy)
+    .hist_copy    (u_histogram.upd_copy),
+    .hist_ternary (u_shot_stats.s_ternary_reg),
+    .cfg_write    (hist_cfg_write),
+    .shot_in_s    (u_shot_stats.s_valid_reg && !u_shot_stats.s_token_reg)
 );

@@ -51,7 +51,7 @@ bind rqc_results rqc_gate_group_chk #(
 );
 
 bind rqc_results rqc_gate_group_chk #(
-    .WIDTH(HIST_CFG_W + `RQC_RR_W + 66)
+    .WIDTH(HIST_CFG_W + 1 + `RQC_RR_W + 66)
 ) u_bus_gate_twin (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -59,7 +59,9 @@ bind rqc_results rqc_gate_group_chk #(
     .en       (bus_en),
     .test_mode(test_mode),
     .request  (rb_res_req || request_reg || !rst_n || !core_rst_n),
-    .words    ('{{hist_cfg_reg, request_empty, request_result, hist_read_reg, rb_res_rdata}})
+    .words    ('{{
+      hist_cfg_reg, hist_ternary_reg, request_empty, request_result, hist_read_reg, rb_res_rdata
+    }})
 );
 
 bind rqc_record_stage rqc_gate_group_chk #(
@@ -126,7 +128,19 @@ bind rqc_shot_stats rqc_gate_group_chk #(
 );
 
 bind rqc_shot_stats rqc_gate_group_chk #(
-    .WIDTH(3 * COUNT_W + EXCITED_W)
+    .WIDTH(3 * STATES_W)
+) u_open_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .gclk     (open_clk),
+    .en       (open_en),
+    .test_mode(test_mode),
+    .request  (|res_valid || |res_marker || !rst_n || !core_rst_n),
+    .words    ('{{open_states_reg, next_states_reg, push_states_reg}})
+);
+
+bind rqc_shot_stats rqc_gate_group_chk #(
+    .WIDTH(3 * COUNT_W + EXCITED_W + STATES_W + 1 + PARTIAL_W)
 ) u_live_gate_twin (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -134,11 +148,31 @@ bind rqc_shot_stats rqc_gate_group_chk #(
     .en       (live_en),
     .test_mode(test_mode),
     .request  (pair_pop || s_go || !rst_n || !core_rst_n),
-    .words    ('{{popped_reg, live_counted_reg, live_lost_reg, live_excited_reg}})
+    .words    ('{{
+      popped_reg,
+      live_counted_reg,
+      live_lost_reg,
+      live_excited_reg,
+      s_states_reg,
+      s_ternary_reg,
+      s_partial_reg
+    }})
 );
 
 bind rqc_shot_stats rqc_gate_group_chk #(
-    .WIDTH(3 * COUNT_W + EXCITED_W)
+    .WIDTH(EXCITED_W)
+) u_leaked_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .gclk     (leaked_clk),
+    .en       (leaked_en),
+    .test_mode(test_mode),
+    .request  (token_go || (shot_go && s_leaked_any) || !rst_n || !core_rst_n),
+    .words    ('{live_leaked_reg})
+);
+
+bind rqc_shot_stats rqc_gate_group_chk #(
+    .WIDTH(3 * COUNT_W + 2 * EXCITED_W)
 ) u_snap_gate_twin (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -146,7 +180,7 @@ bind rqc_shot_stats rqc_gate_group_chk #(
     .en       (snap_en),
     .test_mode(test_mode),
     .request  (token_go || !rst_n || !core_rst_n),
-    .words    ('{{snap_end, snap_counted, snap_lost, snap_excited_reg}})
+    .words    ('{{snap_end, snap_counted, snap_lost, snap_excited_reg, snap_leaked_reg}})
 );
 
 bind rqc_histogram rqc_gate_group_chk #(

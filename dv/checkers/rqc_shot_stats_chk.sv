@@ -1,6 +1,10 @@
-// Bound checker of the shot statistics: pairing and snapshot consistency
+`include "rqc_defs.vh"
+
+// Bound checker of the shot statistics: pairing, bins and snapshot
+// consistency
 module rqc_shot_stats_chk #(
-    parameter int COUNT_W = 32
+    parameter int COUNT_W = 32,
+    parameter int BIN_W   = 10
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -32,7 +36,22 @@ module rqc_shot_stats_chk #(
     input logic                 snap_busy,
     input logic [  COUNT_W-1:0] snap_end,
     input logic [  COUNT_W-1:0] snap_counted,
-    input logic [  COUNT_W-1:0] snap_lost
+    input logic [  COUNT_W-1:0] snap_lost,
+    input logic [         31:0] open_states_reg,
+    input logic [         31:0] next_states_reg,
+    input logic [          1:0] head_lost,
+    input logic [         31:0] head_states,
+    input logic                 load_shot,
+    input logic [         39:0] hist_sel,
+    input logic [          3:0] hist_count,
+    input logic                 hist_ternary,
+    input logic                 s_valid_reg,
+    input logic                 s_token_reg,
+    input logic                 s_lost_reg,
+    input logic [         31:0] s_states_reg,
+    input logic                 s_ternary_reg,
+    input logic                 hist_valid,
+    input logic [    BIN_W-1:0] hist_bin
 );
 
   localparam logic [2:0] SNAP_ARM = 3'd3;
@@ -97,6 +116,69 @@ module rqc_shot_stats_chk #(
   a_ready_idle :
   assert property (disable iff (!rst_n) snap_ready |-> !snap_busy);
 
+  // No state is ever 3, in the open shots, at a queue head or in S
+  function automatic logic has_three(logic [31:0] states);
+    for (int q = 0; q < 16; q++) begin
+      if (states[2*q+:2] == 2'd3) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic open_three;
+  logic head_three;
+  logic s_three;
+
+  always_comb begin
+    open_three = has_three(open_states_reg) || has_three(next_states_reg);
+    head_three = has_three(head_states);
+    s_three    = has_three(s_states_reg);
+  end
+
+  a_open_states :
+  assert property (disable iff (!rst_n || !core_rst_n) !open_three);
+  a_head_states :
+  assert property (disable iff (!rst_n) load_shot && head_lost == 2'b00 |-> !head_three);
+  a_s_states :
+  assert property (disable iff (!rst_n) s_valid_reg && !s_token_reg && !s_lost_reg |-> !s_three);
+
+  // The bin of a shot, from its states and one HIST_CFG setting: bit k is set
+  // for state 1 of qubit SEL[k] in binary mode, and digit k weighs 3^k in
+  // ternary mode, up to six digits
+  function automatic logic [BIN_W-1:0] reference_bin(logic [31:0] states, logic [39:0] select,
+                                                     logic [3:0] count, logic ternary);
+    int number = 0;
+    int weight = 1;
+    for (int k = 0; k < (ternary ? 6 : 10); k++) begin
+      if (k < count) begin
+        int state = int'(states[2*select[4*k+:4]+:2]);
+        number += ternary ? state * weight : (state == 1 ? weight : 0);
+      end
+      weight *= ternary ? 3 : 2;
+    end
+    return BIN_W'(number);
+  endfunction
+
+  // Every shot's bin follows from the setting of the cycle in which it is
+  // paired, so its fields come from one write, whatever is written while it
+  // waits. No ternary bin passes 728.
+  logic [BIN_W-1:0] expected_bin;
+  logic             expected_ternary;
+
+  always_ff @(posedge clk) begin
+    if (load_shot) begin
+      expected_bin     <= reference_bin(head_states, hist_sel, hist_count, hist_ternary);
+      expected_ternary <= hist_ternary;
+    end
+  end
+
+  a_bin_setting :
+  assert property (disable iff (!rst_n) hist_valid && !s_token_reg |->
+      hist_bin == expected_bin && s_ternary_reg == expected_ternary)
+  else $error("histogram bin %0d, expected %0d", hist_bin, expected_bin);
+  a_ternary_bound :
+  assert property (disable iff (!rst_n) hist_valid && !s_token_reg && s_ternary_reg |->
+      32'(hist_bin) <= 32'(`RQC_HIST_TERNARY_BINS - 1));
+
   // Consecutive snapshots cover consecutive shots: the shots counted and
   // lost in an interval are exactly the shots between its two boundaries
   logic [COUNT_W-1:0] previous_end;
@@ -135,7 +217,8 @@ module rqc_shot_stats_chk #(
 endmodule
 
 bind rqc_shot_stats rqc_shot_stats_chk #(
-    .COUNT_W(COUNT_W)
+    .COUNT_W(COUNT_W),
+    .BIN_W  (BIN_W)
 ) u_rqc_shot_stats_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -167,5 +250,20 @@ bind rqc_shot_stats rqc_shot_stats_chk #(
     .snap_busy        (snap_busy),
     .snap_end         (snap_end),
     .snap_counted     (snap_counted),
-    .snap_lost        (snap_lost)
+    .snap_lost        (snap_lost),
+    .open_states_reg  (open_states_reg),
+    .next_states_reg  (next_states_reg),
+    .head_lost        (head_lost),
+    .head_states      (head_states),
+    .load_shot        (load_shot),
+    .hist_sel         (hist_sel),
+    .hist_count       (hist_count),
+    .hist_ternary     (hist_ternary),
+    .s_valid_reg      (s_valid_reg),
+    .s_token_reg      (s_token_reg),
+    .s_lost_reg       (s_lost_reg),
+    .s_states_reg     (s_states_reg),
+    .s_ternary_reg    (s_ternary_reg),
+    .hist_valid       (hist_valid),
+    .hist_bin         (hist_bin)
 );

@@ -121,7 +121,7 @@ class Bench:
         dut = self.dut
         for name in ("res_valid", "res_bit", "res_late", "res_gap", "res_time", "res_record", "res_record_gap",
                      "res_mask", "res_credit", "res_shot", "res_marker", "res_marker_shot", "credit_take",
-                     "rb_res_req", "rb_we", "rb_addr", "test_mode", "res_i", "res_q"):
+                     "rb_res_req", "rb_we", "rb_addr", "test_mode", "res_i", "res_q", "res_leaked"):
             getattr(dut, name).value = 0
         # the core runs, so no snapshot boundary is moved by a drained block
         dut.core_state.value = CORE_RUNNING

@@ -274,8 +274,11 @@ async def snapshot_fields(dut):
     """Bins hold what the qubit selection says, and strobes merge HIST_CFG bytes."""
     bench = await started(dut)
     await bench.write(HIST_CFG, 0xFFFF_FFFF_FFFF_FFFF)
-    assert await bench.read(HIST_CFG) == (1 << 44) - 1
+    assert await bench.read(HIST_CFG) == (1 << 48) | (1 << 44) - 1
     await bench.write(HIST_CFG, 0x0000_0A00_0000_0821, strobe=0b0010_0011)
+    assert await bench.read(HIST_CFG) == (1 << 48) | 0xAFF_FFFF_0821
+    # TERNARY sits alone in byte 6, so clearing it leaves SEL and COUNT alone
+    await bench.write(HIST_CFG, 0, strobe=0b0100_0000)
     assert await bench.read(HIST_CFG) == 0xAFF_FFFF_0821
     select = [1, 2, 8, 0] + [0xF] * 6
     bench.model.configure(select, 10)
