@@ -176,7 +176,7 @@ module rqc_commit_issue_formal (
 
   logic [FIFO_DEPTH*35+34:0] fifo_state;
   logic [8*16+16*`RQC_SEQ_W-1:0] count_state;
-  logic [4+16+3*51+12+10+10:0] hold_state;
+  logic [4+2+16+3*51+12+10+10:0] hold_state;
 
   always_comb begin
     for (int e = 0; e < FIFO_DEPTH; e++) begin
@@ -189,6 +189,7 @@ module rqc_commit_issue_formal (
     count_state[8*16+:16*`RQC_SEQ_W] = u_issue.count_reg;
     hold_state = {
       u_issue.hold_enables_reg,
+      u_issue.hold_cond_set_reg,
       u_issue.hold_xy_phase_reg,
       u_issue.hold_xy_pulse_reg,
       u_issue.hold_flux_pulse_reg,
@@ -213,6 +214,7 @@ module rqc_commit_issue_formal (
       u_issue.u_expand.s2_cond_own_reg,
       u_issue.u_expand.s2_cond_pol_reg,
       u_issue.u_expand.s2_cond_qubit_reg,
+      u_issue.u_expand.s2_cond_set_reg,
       u_issue.u_expand.s2_named_seq_reg,
       u_issue.u_expand.s2_seq_reg,
       u_issue.u_expand.s2_enables_reg,
@@ -239,6 +241,7 @@ module rqc_commit_issue_formal (
       u_issue.u_expand.s3_acq_marker_reg,
       u_issue.u_expand.s3_acq_data_reg,
       u_issue.u_expand.s3_cond_reg,
+      u_issue.u_expand.s3_cond_set_reg,
       u_issue.u_expand.s3_xy_tones_reg,
       u_issue.u_expand.s3_feed_tones_reg,
       u_issue.u_expand.s3_acq_tones_reg,
@@ -257,7 +260,7 @@ module rqc_commit_issue_formal (
   logic [1023:0] output_state_reg;
   logic [FIFO_DEPTH*35+34:0] fifo_state_reg;
   logic [8*16+16*`RQC_SEQ_W-1:0] count_state_reg;
-  logic [4+16+3*51+12+10+10:0] hold_state_reg;
+  logic [4+2+16+3*51+12+10+10:0] hold_state_reg;
 
   always_ff @(posedge clk) begin
     fifo_pass_reg       <= u_issue.u_fifo.ram_en;

@@ -175,8 +175,8 @@ module rqc_gate_timeline_formal (
   // Everything behind each gate, and whether the gate passed the last edge
   // The clock-gate cell of this proof passes every edge, so a register whose
   // gate was shut must come out of that edge unchanged by itself.
-  localparam int TONE_SLOT_W = 87;
-  localparam int ACQ_SLOT_W = 91;
+  localparam int TONE_SLOT_W = 89;
+  localparam int ACQ_SLOT_W = 93;
 
   wire [SLOTS*TONE_SLOT_W-1:0] tone_slots;
   wire [ SLOTS*ACQ_SLOT_W-1:0] acq_slots;
@@ -187,6 +187,7 @@ module rqc_gate_timeline_formal (
       u_tone_arm.slot_class_reg[k],
       u_tone_arm.slot_tones_reg[k],
       u_tone_arm.slot_cond_reg[k],
+      u_tone_arm.slot_states_reg[k],
       u_tone_arm.slot_pos_reg[k],
       u_tone_arm.slot_payload_reg[k],
       u_tone_arm.older_reg[k]
@@ -196,6 +197,7 @@ module rqc_gate_timeline_formal (
       u_acq_arm.slot_class_reg[k],
       u_acq_arm.slot_tones_reg[k],
       u_acq_arm.slot_cond_reg[k],
+      u_acq_arm.slot_states_reg[k],
       u_acq_arm.slot_pos_reg[k],
       u_acq_arm.slot_payload_reg[k],
       u_acq_arm.older_reg[k]

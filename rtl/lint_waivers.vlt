@@ -44,7 +44,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_axi_read.v" -match "*beat_addr*"
 // Register bus addresses are 64-bit aligned, so targets ignore the low bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_calib_bank.v" -match "*rb_addr*"
 
-// Timeline: payload bits 54:51 of a queue entry are reserved, and a tone
+// Timeline: payload bits 54:53 of a queue entry are reserved, and a tone
 // line of four tones reads only the low half of the tone mask
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_arm_stage.v" -match "*rel_payload*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_arm_stage.v" -match "*rel_tones*"
@@ -67,8 +67,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'product'[3
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'sample_offset'[11]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_flux_channel.v" -match "*'step'[11]*"
 
-// Timeline: conditions read only the bit and sequence number of a result
-// register, not its late and gap flags
+// Timeline: conditions read only the state bits and sequence number of a
+// result register, not its late and gap flags
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rqc_arm_stage.v" -match "*result_reg*"
 
 // Top level: outputs with no reader are left open. The XY accumulators are

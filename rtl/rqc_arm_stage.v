@@ -49,12 +49,18 @@ module rqc_arm_stage #(
   localparam COND_OWN = 13;
   localparam COND_POL = 12;
 
+  // States of a condition's state set, one bit each
+  localparam STATES_W = 2;
+  localparam STATE_ONE = 0;
+  localparam STATE_TWO = 1;
+
   // Slot contents
   reg [SLOTS-1:0] slot_valid_reg;
   reg [3:0] slot_wait_reg[0:SLOTS-1];
   reg [CLASS_W-1:0] slot_class_reg[0:SLOTS-1];
   reg [TONES-1:0] slot_tones_reg[0:SLOTS-1];
   reg [COND_W-1:0] slot_cond_reg[0:SLOTS-1];
+  reg [STATES_W-1:0] slot_states_reg[0:SLOTS-1];
   reg [1:0] slot_pos_reg[0:SLOTS-1];
   reg [PAYLOAD_W-1:0] slot_payload_reg[0:SLOTS-1];
 
@@ -71,6 +77,15 @@ module rqc_arm_stage #(
   wire                 rel_kind_ok = (KIND == KIND_ACQ)  ? ~rel_pulse & ~rel_phase :
                                      (KIND == KIND_FLUX) ? rel_pulse : rel_pulse | rel_phase;
   wire accept = rel_valid & rel_kind_ok;
+
+  // Decode the state set at release, so that the deadline logic only ANDs
+  // each result state with two held bits. COND_SET 0 and the reserved 3
+  // both give {1}.
+  wire [1:0] rel_set = rel_payload[`RQC_EV_COND_SET];
+  wire [STATES_W-1:0] rel_states = {
+    (rel_set == `RQC_OP_COND_SET_2) || (rel_set == `RQC_OP_COND_SET_12),
+    rel_set != `RQC_OP_COND_SET_2
+  };
 
   reg [CLASS_W-1:0] rel_class;
   always @(*) begin
@@ -147,15 +162,17 @@ module rqc_arm_stage #(
     leave = leave_plain | leave_marker;
   end
 
-  // Sequence number and bit of each qubit's result register
+  // Sequence number and state of each qubit's result register
   wire [7:0] result_seq[0:`RQC_NUM_QUBITS-1];
   wire [`RQC_NUM_QUBITS-1:0] result_bit;
+  wire [`RQC_NUM_QUBITS-1:0] result_leaked;
 
   genvar q;
   generate
     for (q = 0; q < `RQC_NUM_QUBITS; q = q + 1) begin : g_result
-      assign result_seq[q] = result_reg[q*16+8+:8];
-      assign result_bit[q] = result_reg[q*16+`RQC_RR_BIT];
+      assign result_seq[q]    = result_reg[q*16+8+:8];
+      assign result_bit[q]    = result_reg[q*16+`RQC_RR_BIT];
+      assign result_leaked[q] = result_reg[q*16+`RQC_RR_LEAKED];
     end
   endgenerate
 
@@ -167,29 +184,34 @@ module rqc_arm_stage #(
   reg     [SLOTS-1:0] unresolved;
   reg     [      3:0] unresolved_qubit_slot[0:SLOTS-1];
   reg                 named_match;
+  reg                 named_in_set;
   reg                 own_match;
+  reg                 own_in_set;
   reg     [      3:0] own_qubit;
   integer             t;
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       named_match = result_seq[slot_cond_reg[i][11:8]] == slot_cond_reg[i][7:0];
+      named_in_set = (result_bit[slot_cond_reg[i][11:8]] & slot_states_reg[i][STATE_ONE]) |
+                     (result_leaked[slot_cond_reg[i][11:8]] & slot_states_reg[i][STATE_TWO]);
       unresolved_qubit_slot[i] = slot_cond_reg[i][11:8];
       for (t = TONES - 1; t >= 0; t = t - 1) begin
         own_qubit = QUBIT_FIRST + t[3:0];
         own_match = result_seq[own_qubit] == slot_cond_reg[i][7:0];
+        own_in_set = (result_bit[own_qubit] & slot_states_reg[i][STATE_ONE]) |
+                     (result_leaked[own_qubit] & slot_states_reg[i][STATE_TWO]);
         if (!slot_cond_reg[i][COND_EN] || is_window[i] || is_marker[i] || is_muted[i]) begin
           tone_resolved[i][t] = 1'b1;
           tone_pass[i][t]     = 1'b1;
         end else if (slot_cond_reg[i][COND_OWN]) begin
           tone_resolved[i][t] = own_match;
-          tone_pass[i][t]     = own_match & (result_bit[own_qubit] == slot_cond_reg[i][COND_POL]);
+          tone_pass[i][t]     = own_match & (own_in_set == slot_cond_reg[i][COND_POL]);
           if (slot_tones_reg[i][t] && !own_match) begin
             unresolved_qubit_slot[i] = own_qubit;
           end
         end else begin
           tone_resolved[i][t] = named_match;
-          tone_pass[i][t]     = named_match &
-                                (result_bit[slot_cond_reg[i][11:8]] == slot_cond_reg[i][COND_POL]);
+          tone_pass[i][t]     = named_match & (named_in_set == slot_cond_reg[i][COND_POL]);
         end
       end
       unresolved[i] = leave[i] & |(slot_tones_reg[i] & ~tone_resolved[i]);
@@ -308,6 +330,7 @@ module rqc_arm_stage #(
       if (accept && free_onehot[k]) begin
         slot_tones_reg[k]   <= rel_tones[TONES-1:0];
         slot_cond_reg[k]    <= rel_payload[`RQC_EV_COND];
+        slot_states_reg[k]  <= rel_states;
         slot_pos_reg[k]     <= rel_pos;
         slot_payload_reg[k] <= rel_store;
       end

@@ -24,6 +24,7 @@ module rqc_issue_expand (
     input  wire                                  s_cond_own,
     input  wire                                  s_cond_pol,
     input  wire [                           3:0] s_cond_qubit,
+    input  wire [                           1:0] s_cond_set,
     input  wire [                           4:0] s_enables,
     input  wire [                          15:0] s_xy_phase,
     input  wire [                          50:0] s_xy_pulse,
@@ -79,6 +80,7 @@ module rqc_issue_expand (
   reg s2_cond_own_reg;
   reg s2_cond_pol_reg;
   reg [3:0] s2_cond_qubit_reg;
+  reg [1:0] s2_cond_set_reg;
   reg [SW-1:0] s2_named_seq_reg;
   reg [NQ*SW-1:0] s2_seq_reg;
   reg [4:0] s2_enables_reg;
@@ -108,6 +110,7 @@ module rqc_issue_expand (
   reg s3_acq_marker_reg;
   reg [ACQ_DATA_W-1:0] s3_acq_data_reg;
   reg [6:0] s3_cond_reg;
+  reg [1:0] s3_cond_set_reg;
   reg [NQ-1:0] s3_xy_tones_reg;
   reg [NQ-1:0] s3_feed_tones_reg;
   reg [NQ-1:0] s3_acq_tones_reg;
@@ -260,6 +263,7 @@ module rqc_issue_expand (
       s2_cond_own_reg <= s_cond_en && s_cond_own;
       s2_cond_pol_reg <= s_cond_en && s_cond_pol;
       s2_cond_qubit_reg <= s_cond_en ? s_cond_qubit : 4'd0;
+      s2_cond_set_reg <= s_cond_set;
       s2_named_seq_reg <= s_cond_en ? s_counts[{s_cond_qubit, 3'd0}+:SW] : {SW{1'b0}};
       s2_enables_reg <= s_enables;
       s2_xy_phase_reg <= s_xy_phase;
@@ -338,6 +342,7 @@ module rqc_issue_expand (
       s3_acq_marker_reg <= s2_marker_reg;
       s3_acq_data_reg <= s2_marker_reg ? {ACQ_DATA_W{1'b0}} : {s2_acq_wstart_reg, s2_acq_len_reg};
       s3_cond_reg <= {s2_cond_en_reg, s2_cond_own_reg, s2_cond_pol_reg, s2_cond_qubit_reg};
+      s3_cond_set_reg <= s2_cond_set_reg;
       s3_xy_tones_reg <= xy_group;
       s3_feed_tones_reg <= feed_group;
       s3_acq_tones_reg <= s2_marker_reg ? {NQ{1'b0}} : s2_mask_reg;
@@ -372,7 +377,8 @@ module rqc_issue_expand (
         s3_xy_tones_reg[g*`RQC_XY_TONES+:`RQC_XY_TONES],
         s3_cond_reg,
         s3_xy_seq_reg[g*SW+:SW],
-        4'd0,
+        2'd0,
+        s3_cond_set_reg,
         s3_xy_data_reg
       };
     end
@@ -383,7 +389,8 @@ module rqc_issue_expand (
         s3_feed_tones_reg[g*`RQC_RO_TONES+:`RQC_RO_TONES],
         s3_cond_reg,
         s3_feed_seq_reg[g*SW+:SW],
-        4'd0,
+        2'd0,
+        s3_cond_set_reg,
         s3_ro_data_reg
       };
     end
@@ -394,7 +401,8 @@ module rqc_issue_expand (
         8'd1,
         s3_cond_reg,
         s3_flux_seq_reg[g*SW+:SW],
-        4'd0,
+        2'd0,
+        s3_cond_set_reg,
         s3_flux_data_reg
       };
     end

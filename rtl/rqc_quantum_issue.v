@@ -331,6 +331,7 @@ module rqc_quantum_issue (
   // ---------------------------------------------------------------- Lookup stage
 
   wire [4:0] rd_enables = op_rd_data[4:0];
+  wire [1:0] rd_cond_set = op_rd_data[`RQC_OP_COND_SET];
   wire [15:0] rd_xy_phase = op_rd_data[`RQC_OP_XY_PHASE];
   wire [50:0] rd_xy_pulse = {
     op_rd_data[`RQC_OP_XY_FLAT],
@@ -357,6 +358,7 @@ module rqc_quantum_issue (
   // The table's read data is only there in the cycle after the read, so we
   // keep a copy when expansion cannot take the operation at once
   reg [4:0] hold_enables_reg;
+  reg [1:0] hold_cond_set_reg;
   reg [15:0] hold_xy_phase_reg;
   reg [50:0] hold_xy_pulse_reg;
   reg [50:0] hold_flux_pulse_reg;
@@ -366,6 +368,7 @@ module rqc_quantum_issue (
   reg [9:0] hold_acq_delay_reg;
 
   wire [4:0] s1_enables = s1_fresh_reg ? rd_enables : hold_enables_reg;
+  wire [1:0] s1_cond_set = s1_fresh_reg ? rd_cond_set : hold_cond_set_reg;
   wire [15:0] s1_xy_phase = s1_fresh_reg ? rd_xy_phase : hold_xy_phase_reg;
   wire [50:0] s1_xy_pulse = s1_fresh_reg ? rd_xy_pulse : hold_xy_pulse_reg;
   wire [50:0] s1_flux_pulse = s1_fresh_reg ? rd_flux_pulse : hold_flux_pulse_reg;
@@ -414,6 +417,7 @@ module rqc_quantum_issue (
   always @(posedge hold_clk) begin
     if (hold_en && !s1_advance) begin
       hold_enables_reg <= rd_enables;
+      hold_cond_set_reg <= rd_cond_set;
       hold_xy_phase_reg <= rd_xy_phase;
       hold_xy_pulse_reg <= rd_xy_pulse;
       hold_flux_pulse_reg <= rd_flux_pulse;
@@ -459,6 +463,7 @@ module rqc_quantum_issue (
       .s_cond_own  (s1_cond_reg[`RQC_QO_COND_OWN]),
       .s_cond_pol  (s1_cond_reg[`RQC_QO_COND_POL]),
       .s_cond_qubit(s1_cond_reg[`RQC_QO_COND_QUBIT]),
+      .s_cond_set  (s1_cond_set),
       .s_enables   (s1_enables),
       .s_xy_phase  (s1_xy_phase),
       .s_xy_pulse  (s1_xy_pulse),

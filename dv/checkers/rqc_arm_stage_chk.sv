@@ -1,7 +1,9 @@
 // Slot, timing and order assertions for one arm stage
+`include "rqc_defs.vh"
 module rqc_arm_stage_chk #(
-    parameter int TONES = 4,
-    parameter int KIND  = 0
+    parameter int TONES      = 4,
+    parameter int KIND       = 0,
+    parameter int QUBIT_BASE = 0
 ) (
     input logic             clk,
     input logic             core_rst_n,
@@ -12,8 +14,11 @@ module rqc_arm_stage_chk #(
     input logic [      7:0] leave,
     input logic [      7:0] is_window,
     input logic [      7:0] is_marker,
+    input logic [      7:0] is_muted,
     input logic [TONES-1:0] slot_tones_reg[8],
+    input logic [     14:0] slot_cond_reg [8],
     input logic [      2:0] rank          [8],
+    input logic [    255:0] result_reg,
     input logic [     23:0] grp_class
 );
 
@@ -102,6 +107,34 @@ module rqc_arm_stage_chk #(
     (grp_class[23:21] == '0 || grp_class[20:18] != '0))
   else $error("leaving group not packed");
 
+  // Every state a leaving condition reads is 0, 1 or 2, never both bits
+  function automatic logic state_three(int qubit);
+    return result_reg[qubit*16+`RQC_RR_BIT] && result_reg[qubit*16+`RQC_RR_LEAKED];
+  endfunction
+
+  logic [SLOTS-1:0] reads_three;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      reads_three[k] = 1'b0;
+      if (leave[k] && slot_cond_reg[k][14] && !is_window[k] && !is_marker[k] && !is_muted[k]) begin
+        if (slot_cond_reg[k][13]) begin
+          for (int t = 0; t < TONES; t++) begin
+            if (slot_tones_reg[k][t] && state_three(QUBIT_BASE + t)) begin
+              reads_three[k] = 1'b1;
+            end
+          end
+        end else begin
+          reads_three[k] = state_three(int'(slot_cond_reg[k][11:8]));
+        end
+      end
+    end
+  end
+
+  a_state_not_three :
+  assert property (@(posedge clk) disable iff (!core_rst_n) reads_three == '0)
+  else $error("arm slots %b decided on a result register in state 3", $sampled(reads_three));
+
   // One marker a cycle
   a_one_marker :
   assert property (@(posedge clk) disable iff (!core_rst_n) $countones(leave & is_marker) <= 1)
@@ -110,8 +143,9 @@ module rqc_arm_stage_chk #(
 endmodule
 
 bind rqc_arm_stage rqc_arm_stage_chk #(
-    .TONES(TONES),
-    .KIND (KIND)
+    .TONES     (TONES),
+    .KIND      (KIND),
+    .QUBIT_BASE(QUBIT_BASE)
 ) u_arm_stage_chk (
     .clk           (clk),
     .core_rst_n    (core_rst_n),
@@ -122,7 +156,10 @@ bind rqc_arm_stage rqc_arm_stage_chk #(
     .leave         (leave),
     .is_window     (is_window),
     .is_marker     (is_marker),
+    .is_muted      (is_muted),
     .slot_tones_reg(slot_tones_reg),
+    .slot_cond_reg (slot_cond_reg),
     .rank          (rank),
+    .result_reg    (result_reg),
     .grp_class     (grp_class)
 );

@@ -1,26 +1,34 @@
 // Cover points of quantum issue
 `include "rqc_defs.vh"
 module rqc_issue_cover (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        core_rst_n,
-    input logic        s_qi_valid,
-    input logic [ 2:0] s_qi_kind,
-    input logic        s_qi_ready,
-    input logic [23:0] m_q_ready,
-    input logic        copy_busy,
-    input logic [ 5:0] credits_free,
-    input logic [ 5:0] record_reserve,
-    input logic        issue_at_shot,
-    input logic [15:0] err_set,
-    input logic        step_valid,
-    input logic [23:0] step_lanes,
-    input logic        fifo_head_valid,
-    input logic        own,
-    input logic        expand_load,
-    input logic        expand_step,
-    input logic        step_emits,
-    input logic        step_last
+    input logic          clk,
+    input logic          rst_n,
+    input logic          core_rst_n,
+    input logic          s_qi_valid,
+    input logic [   2:0] s_qi_kind,
+    input logic          s_qi_ready,
+    input logic [  23:0] m_q_ready,
+    input logic          copy_busy,
+    input logic [   5:0] credits_free,
+    input logic [   5:0] record_reserve,
+    input logic          issue_at_shot,
+    input logic [  15:0] err_set,
+    input logic          step_valid,
+    input logic [  23:0] step_lanes,
+    input logic          fifo_head_valid,
+    input logic          own,
+    input logic          expand_load,
+    input logic          expand_step,
+    input logic          step_emits,
+    input logic          step_last,
+    input logic          pulse_mode,
+    input logic [  15:0] xy_group,
+    input logic [  15:0] xy_left,
+    input logic [  15:0] feed_group,
+    input logic [  15:0] feed_left,
+    input logic [   1:0] expand_set,
+    input logic [  23:0] m_q_valid,
+    input logic [3071:0] m_q_entry
 );
 
   wire        live = rst_n && core_rst_n;
@@ -61,6 +69,28 @@ module rqc_issue_cover (
   cover property (@(posedge clk) live && own && expand_step && step_emits && step_last &&
       own_step_seen);
 
+  // A step that leaves tones of a line for a later step, so the line gets
+  // more than one event of the operation
+  wire split_step = own && expand_step && step_emits &&
+      (xy_group != xy_left || (pulse_mode && feed_group != feed_left));
+
+  cp_issue_set_own_split :
+  cover property (@(posedge clk) live && split_step && expand_set != 2'd0);
+
+  // A written event with the reserved COND_SET
+  logic [            23:0] reserved_set;
+  logic [`RQC_ENTRY_W-1:0] entry;
+
+  always_comb begin
+    for (int l = 0; l < 24; l++) begin
+      entry = m_q_entry[l*`RQC_ENTRY_W+:`RQC_ENTRY_W];
+      reserved_set[l] = m_q_valid[l] && entry[`RQC_EV_COND_SET] == 2'd3;
+    end
+  end
+
+  cp_issue_set_reserved :
+  cover property (@(posedge clk) live && reserved_set != '0);
+
   cp_issue_queue_full :
   cover property (@(posedge clk) live && step_valid && !copy_busy && (step_lanes & ~m_q_ready) != '0);
 
@@ -95,5 +125,13 @@ bind rqc_quantum_issue rqc_issue_cover u_issue_cover (
     .expand_load    (u_expand.s2_load),
     .expand_step    (u_expand.s2_step),
     .step_emits     (u_expand.step_emits),
-    .step_last      (u_expand.step_last)
+    .step_last      (u_expand.step_last),
+    .pulse_mode     (u_expand.pulse_mode),
+    .xy_group       (u_expand.xy_group),
+    .xy_left        (u_expand.s2_xy_left_reg),
+    .feed_group     (u_expand.feed_group),
+    .feed_left      (u_expand.s2_feed_left_reg),
+    .expand_set     (u_expand.s2_cond_set_reg),
+    .m_q_valid      (m_q_valid),
+    .m_q_entry      (m_q_entry)
 );

@@ -28,7 +28,7 @@ bind rqc_quantum_issue rqc_gate_group_chk #(
 );
 
 bind rqc_quantum_issue rqc_gate_group_chk #(
-    .WIDTH(206)
+    .WIDTH(208)
 ) u_hold_gate_twin (
     .clk(clk),
     .rst_n(rst_n),
@@ -40,6 +40,7 @@ bind rqc_quantum_issue rqc_gate_group_chk #(
     '{
         {
           hold_enables_reg,
+          hold_cond_set_reg,
           hold_xy_phase_reg,
           hold_xy_pulse_reg,
           hold_flux_pulse_reg,
@@ -53,7 +54,7 @@ bind rqc_quantum_issue rqc_gate_group_chk #(
 );
 
 bind rqc_quantum_issue rqc_gate_group_chk #(
-    .WIDTH(450)
+    .WIDTH(452)
 ) u_operation_gate_twin (
     .clk(clk),
     .rst_n(rst_n),
@@ -72,6 +73,7 @@ bind rqc_quantum_issue rqc_gate_group_chk #(
           u_expand.s2_cond_own_reg,
           u_expand.s2_cond_pol_reg,
           u_expand.s2_cond_qubit_reg,
+          u_expand.s2_cond_set_reg,
           u_expand.s2_named_seq_reg,
           u_expand.s2_seq_reg,
           u_expand.s2_enables_reg,
@@ -92,7 +94,7 @@ bind rqc_quantum_issue rqc_gate_group_chk #(
 );
 
 bind rqc_quantum_issue rqc_gate_group_chk #(
-    .WIDTH(528)
+    .WIDTH(530)
 ) u_output_gate_twin (
     .clk(clk),
     .rst_n(rst_n),
@@ -113,6 +115,7 @@ bind rqc_quantum_issue rqc_gate_group_chk #(
           u_expand.s3_acq_marker_reg,
           u_expand.s3_acq_data_reg,
           u_expand.s3_cond_reg,
+          u_expand.s3_cond_set_reg,
           u_expand.s3_xy_tones_reg,
           u_expand.s3_feed_tones_reg,
           u_expand.s3_acq_tones_reg,

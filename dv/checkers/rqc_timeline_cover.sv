@@ -74,12 +74,14 @@ module rqc_timeline_arm_cover #(
     input logic [      7:0] is_window,
     input logic [      7:0] is_marker,
     input logic [      7:0] is_muted,
-    input logic [     14:0] slot_cond_reg [8],
-    input logic [TONES-1:0] slot_tones_reg[8]
+    input logic [     14:0] slot_cond_reg  [8],
+    input logic [      1:0] slot_states_reg[8],
+    input logic [TONES-1:0] slot_tones_reg [8]
 );
 
   localparam int COND_EN = 14;
   localparam int COND_OWN = 13;
+  localparam int STATE_TWO = 1;
 
   // Results whose sequence number changed in this cycle
   logic [255:0] result_before;
@@ -111,8 +113,41 @@ module rqc_timeline_arm_cover #(
     end
   end
 
+  // Leaving conditions decided on a qubit in state 2, and those at the
+  // deadline whose set holds state 2 (COND_SET 1 or 2)
+  logic [7:0] on_leaked;
+  logic [7:0] set_at_deadline;
+
+  function automatic logic leaked(int qubit, logic [7:0] seq);
+    return result_reg[qubit*16+8+:8] == seq && result_reg[qubit*16+`RQC_RR_LEAKED];
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      on_leaked[i] = 1'b0;
+      if (leave[i] && slot_cond_reg[i][COND_EN] && !is_window[i] && !is_marker[i] && !is_muted[i]) begin
+        if (slot_cond_reg[i][COND_OWN]) begin
+          for (int t = 0; t < TONES; t++) begin
+            if (slot_tones_reg[i][t] && leaked(QUBIT_BASE + t, slot_cond_reg[i][7:0])) begin
+              on_leaked[i] = 1'b1;
+            end
+          end
+        end else begin
+          on_leaked[i] = leaked(int'(slot_cond_reg[i][11:8]), slot_cond_reg[i][7:0]);
+        end
+      end
+      set_at_deadline[i] = at_deadline[i] && slot_states_reg[i][STATE_TWO];
+    end
+  end
+
   cp_timeline_condition_at_deadline :
   cover property (@(posedge clk) core_rst_n && at_deadline != '0);
+
+  cp_timeline_leaked_condition :
+  cover property (@(posedge clk) core_rst_n && on_leaked != '0);
+
+  cp_timeline_set_at_deadline :
+  cover property (@(posedge clk) core_rst_n && set_at_deadline != '0);
 
   cp_timeline_four_same_time :
   cover property (@(posedge clk) core_rst_n && $countones(leave) >= 4);
@@ -145,14 +180,15 @@ bind rqc_arm_stage rqc_timeline_arm_cover #(
     .TONES     (TONES),
     .QUBIT_BASE(QUBIT_BASE)
 ) u_timeline_arm_cover (
-    .clk           (clk),
-    .core_rst_n    (core_rst_n),
-    .result_reg    (result_reg),
-    .leave         (leave),
-    .unresolved    (unresolved),
-    .is_window     (is_window),
-    .is_marker     (is_marker),
-    .is_muted      (is_muted),
-    .slot_cond_reg (slot_cond_reg),
-    .slot_tones_reg(slot_tones_reg)
+    .clk            (clk),
+    .core_rst_n     (core_rst_n),
+    .result_reg     (result_reg),
+    .leave          (leave),
+    .unresolved     (unresolved),
+    .is_window      (is_window),
+    .is_marker      (is_marker),
+    .is_muted       (is_muted),
+    .slot_cond_reg  (slot_cond_reg),
+    .slot_states_reg(slot_states_reg),
+    .slot_tones_reg (slot_tones_reg)
 );
