@@ -25,7 +25,7 @@ module rqc_commit_formal #(
 
   localparam int COPY_CYCLES = `RQC_OP_DEPTH + 1;
   localparam int INDEX_W = 9;
-  localparam int ACTIVE_W = `RQC_NUM_TONES * 48 + `RQC_NUM_FLUX * 32 + `RQC_NUM_QUBITS * 64;
+  localparam int ACTIVE_W = `RQC_NUM_TONES * 48 + `RQC_NUM_FLUX * 32 + `RQC_NUM_QUBITS * 129;
   localparam int SECTIONS = `RQC_FILTER_SECTIONS;
   localparam int FILTER_W = FILTER_CHANNELS * (1 + `RQC_FILTER_TAPS * 16 + SECTIONS
       + SECTIONS * 8 * `RQC_FILTER_A_W + SECTIONS * 4 * `RQC_FILTER_B_W + `RQC_FILTER_TAP_SUM_W);
@@ -49,6 +49,10 @@ module rqc_commit_formal #(
   logic [                        `RQC_NUM_QUBITS*16-1:0] disc_cos;
   logic [                        `RQC_NUM_QUBITS*16-1:0] disc_sin;
   logic [                        `RQC_NUM_QUBITS*32-1:0] disc_thr;
+  logic [                           `RQC_NUM_QUBITS-1:0] disc_mode;
+  logic [                        `RQC_NUM_QUBITS*16-1:0] disc2_cos;
+  logic [                        `RQC_NUM_QUBITS*16-1:0] disc2_sin;
+  logic [                        `RQC_NUM_QUBITS*32-1:0] disc2_thr;
   logic [                           FILTER_CHANNELS-1:0] filter_enable;
   logic [       FILTER_CHANNELS*`RQC_FILTER_TAPS*16-1:0] filter_taps;
   logic [                  FILTER_CHANNELS*SECTIONS-1:0] filter_on;
@@ -88,6 +92,10 @@ module rqc_commit_formal #(
       .disc_cos         (disc_cos),
       .disc_sin         (disc_sin),
       .disc_thr         (disc_thr),
+      .disc_mode        (disc_mode),
+      .disc2_cos        (disc2_cos),
+      .disc2_sin        (disc2_sin),
+      .disc2_thr        (disc2_thr),
       .filter_settling  (filter_settling),
       .filter_enable    (filter_enable),
       .filter_taps      (filter_taps),
@@ -184,7 +192,17 @@ module rqc_commit_formal #(
   // frequency output runs a cycle ahead of them.
   wire [`RQC_NUM_TONES*32-1:0] freq_active = dut.u_regs.tone_freq_active;
   wire [ACTIVE_W-1:0] active_values = {
-    freq_active, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr
+    freq_active,
+    tone_amp,
+    flux_scale,
+    flux_offset,
+    disc_cos,
+    disc_sin,
+    disc_thr,
+    disc_mode,
+    disc2_cos,
+    disc2_sin,
+    disc2_thr
   };
   wire [FILTER_W-1:0] filter_values = {
     filter_enable, filter_taps, filter_on, filter_coef_a, filter_coef_b, filter_tap_sum

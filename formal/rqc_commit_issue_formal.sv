@@ -89,6 +89,10 @@ module rqc_commit_issue_formal (
   logic [`RQC_NUM_QUBITS*16-1:0] disc_cos;
   logic [`RQC_NUM_QUBITS*16-1:0] disc_sin;
   logic [`RQC_NUM_QUBITS*32-1:0] disc_thr;
+  logic [`RQC_NUM_QUBITS-1:0] disc_mode;
+  logic [`RQC_NUM_QUBITS*16-1:0] disc2_cos;
+  logic [`RQC_NUM_QUBITS*16-1:0] disc2_sin;
+  logic [`RQC_NUM_QUBITS*32-1:0] disc2_thr;
   logic filter_enable;
   logic [`RQC_FILTER_TAPS*16-1:0] filter_taps;
   logic [`RQC_FILTER_SECTIONS-1:0] filter_on;
@@ -134,6 +138,10 @@ module rqc_commit_issue_formal (
       .disc_cos         (disc_cos),
       .disc_sin         (disc_sin),
       .disc_thr         (disc_thr),
+      .disc_mode        (disc_mode),
+      .disc2_cos        (disc2_cos),
+      .disc2_sin        (disc2_sin),
+      .disc2_thr        (disc2_thr),
       .filter_settling  (filter_settling),
       .filter_enable    (filter_enable),
       .filter_taps      (filter_taps),

@@ -44,6 +44,10 @@ module rqc_gate_calib_formal #(
   logic [                                    `RQC_NUM_QUBITS*16-1:0] disc_cos;
   logic [                                    `RQC_NUM_QUBITS*16-1:0] disc_sin;
   logic [                                    `RQC_NUM_QUBITS*32-1:0] disc_thr;
+  logic [                                       `RQC_NUM_QUBITS-1:0] disc_mode;
+  logic [                                    `RQC_NUM_QUBITS*16-1:0] disc2_cos;
+  logic [                                    `RQC_NUM_QUBITS*16-1:0] disc2_sin;
+  logic [                                    `RQC_NUM_QUBITS*32-1:0] disc2_thr;
   logic [                                       FILTER_CHANNELS-1:0] filter_enable;
   logic [                   FILTER_CHANNELS*`RQC_FILTER_TAPS*16-1:0] filter_taps;
   logic [                  FILTER_CHANNELS*`RQC_FILTER_SECTIONS-1:0] filter_on;
@@ -84,6 +88,10 @@ module rqc_gate_calib_formal #(
       .disc_cos         (disc_cos),
       .disc_sin         (disc_sin),
       .disc_thr         (disc_thr),
+      .disc_mode        (disc_mode),
+      .disc2_cos        (disc2_cos),
+      .disc2_sin        (disc2_sin),
+      .disc2_thr        (disc2_thr),
       .filter_settling  (filter_settling),
       .filter_enable    (filter_enable),
       .filter_taps      (filter_taps),
@@ -117,6 +125,10 @@ module rqc_gate_calib_formal #(
   wire [  FLUX*32-1:0] flux_active;
   wire [QUBITS*64-1:0] disc_shadow;
   wire [QUBITS*64-1:0] disc_active;
+  wire [QUBITS*64-1:0] disc2_shadow;
+  wire [QUBITS*64-1:0] disc2_active;
+  wire [   QUBITS-1:0] mode_shadow;
+  wire [   QUBITS-1:0] mode_active;
 
   for (genvar k = 0; k < TONES; k++) begin : g_tone
     assign tone_shadow[48*k+:48] = dut.u_regs.tone_shadow_reg[k];
@@ -133,6 +145,14 @@ module rqc_gate_calib_formal #(
     assign disc_active[64*k+:64] = dut.u_regs.disc_active_reg[k];
   end
 
+  for (genvar k = 0; k < QUBITS; k++) begin : g_disc2
+    assign disc2_shadow[64*k+:64] = dut.u_regs.disc2_shadow_reg[k];
+    assign disc2_active[64*k+:64] = dut.u_regs.disc2_active_reg[k];
+  end
+
+  assign mode_shadow = dut.u_regs.mode_shadow_reg;
+  assign mode_active = dut.u_regs.mode_active_reg;
+
   wire [ENTRY_W:0] shadow_ram = {
     dut.u_table.u_shadow_ram.g_macros.read_reg, dut.u_table.u_shadow_ram.g_macros.hold_reg
   };
@@ -141,10 +161,14 @@ module rqc_gate_calib_formal #(
   };
 
   logic [5:0] pass_reg;
+  logic [1:0] state_pass_reg;
   logic [TONES*48-1:0] tone_shadow_reg;
   logic [FLUX*32-1:0] flux_shadow_reg;
   logic [QUBITS*64-1:0] disc_shadow_reg;
   logic [TONES*48+FLUX*32+QUBITS*64-1:0] active_reg;
+  logic [QUBITS-1:0] mode_shadow_reg;
+  logic [QUBITS*64-1:0] disc2_shadow_reg;
+  logic [QUBITS*65-1:0] state_active_reg;
   logic [ENTRY_W-1:0] hold_reg;
   logic [ENTRY_W:0] shadow_ram_reg;
   logic [ENTRY_W:0] active_ram_reg;
@@ -161,12 +185,16 @@ module rqc_gate_calib_formal #(
       dut.u_table.hold_en,
       dut.rdata_en
     } | {6{test_mode}};
+    state_pass_reg <= {dut.u_regs.mode_shadow_en, dut.u_regs.disc2_shadow_en} | {2{test_mode}};
     shadow_pass_reg <= dut.u_table.u_shadow_ram_gate.en || test_mode;
     active_pass_reg <= dut.u_table.u_active_ram_gate.en || test_mode;
     tone_shadow_reg <= tone_shadow;
     flux_shadow_reg <= flux_shadow;
     disc_shadow_reg <= disc_shadow;
     active_reg <= {tone_active, flux_active, disc_active};
+    mode_shadow_reg <= mode_shadow;
+    disc2_shadow_reg <= disc2_shadow;
+    state_active_reg <= {mode_active, disc2_active};
     hold_reg <= dut.u_table.hold_reg;
     shadow_ram_reg <= shadow_ram;
     active_ram_reg <= active_ram;
@@ -178,10 +206,13 @@ module rqc_gate_calib_formal #(
     if (started_reg) begin
       a_reset :
       assert (rst_n || (dut.u_regs.tone_shadow_en && dut.u_regs.flux_shadow_en &&
-                                  dut.u_regs.disc_shadow_en && dut.u_regs.active_en));
+                                  dut.u_regs.disc_shadow_en && dut.u_regs.mode_shadow_en &&
+                                  dut.u_regs.disc2_shadow_en && dut.u_regs.active_en));
       a_tone_write : assert (!dut.u_regs.wr_tone || dut.u_regs.tone_shadow_en);
       a_flux_write : assert (!dut.u_regs.wr_flux || dut.u_regs.flux_shadow_en);
       a_disc_write : assert (!dut.u_regs.wr_disc || dut.u_regs.disc_shadow_en);
+      a_mode_write : assert (!dut.u_regs.wr_mode || dut.u_regs.mode_shadow_en);
+      a_disc2_write : assert (!dut.u_regs.wr_disc2 || dut.u_regs.disc2_shadow_en);
       a_copy : assert (!dut.u_regs.copy || dut.u_regs.active_en);
       a_hold_write : assert (!dut.u_table.host_wr_en || dut.u_table.hold_en);
       a_shadow_select : assert (!dut.u_table.u_shadow_ram.cs || dut.u_table.u_shadow_ram_gate.en);
@@ -191,6 +222,9 @@ module rqc_gate_calib_formal #(
       a_flux_shadow_held : assert (pass_reg[4] || flux_shadow == flux_shadow_reg);
       a_disc_shadow_held : assert (pass_reg[3] || disc_shadow == disc_shadow_reg);
       a_active_held : assert (pass_reg[2] || {tone_active, flux_active, disc_active} == active_reg);
+      a_mode_shadow_held : assert (state_pass_reg[1] || mode_shadow == mode_shadow_reg);
+      a_disc2_shadow_held : assert (state_pass_reg[0] || disc2_shadow == disc2_shadow_reg);
+      a_state_active_held : assert (pass_reg[2] || {mode_active, disc2_active} == state_active_reg);
       a_hold_held : assert (pass_reg[1] || dut.u_table.hold_reg == hold_reg);
       a_rdata_held : assert (pass_reg[0] || dut.rdata_reg == rdata_reg);
       a_shadow_ram_held : assert (shadow_pass_reg || shadow_ram == shadow_ram_reg);

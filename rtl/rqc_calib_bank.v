@@ -45,6 +45,10 @@ module rqc_calib_bank #(
     output wire [                                    `RQC_NUM_QUBITS*16-1:0] disc_cos,
     output wire [                                    `RQC_NUM_QUBITS*16-1:0] disc_sin,
     output wire [                                    `RQC_NUM_QUBITS*32-1:0] disc_thr,
+    output wire [                                       `RQC_NUM_QUBITS-1:0] disc_mode,
+    output wire [                                    `RQC_NUM_QUBITS*16-1:0] disc2_cos,
+    output wire [                                    `RQC_NUM_QUBITS*16-1:0] disc2_sin,
+    output wire [                                    `RQC_NUM_QUBITS*32-1:0] disc2_thr,
     // Flux filters
     input  wire [                                       FILTER_CHANNELS-1:0] filter_settling,
     output wire [                                       FILTER_CHANNELS-1:0] filter_enable,
@@ -166,7 +170,11 @@ module rqc_calib_bank #(
       .flux_offset(flux_offset),
       .disc_cos   (disc_cos),
       .disc_sin   (disc_sin),
-      .disc_thr   (disc_thr)
+      .disc_thr   (disc_thr),
+      .disc_mode  (disc_mode),
+      .disc2_cos  (disc2_cos),
+      .disc2_sin  (disc2_sin),
+      .disc2_thr  (disc2_thr)
   );
 
   // Flux filter registers

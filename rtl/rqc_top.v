@@ -157,6 +157,10 @@ module rqc_top #(
   wire [                                  `RQC_NUM_QUBITS*16-1:0] disc_cos;
   wire [                                  `RQC_NUM_QUBITS*16-1:0] disc_sin;
   wire [                                  `RQC_NUM_QUBITS*32-1:0] disc_thr;
+  wire [                                     `RQC_NUM_QUBITS-1:0] disc_mode;
+  wire [                                  `RQC_NUM_QUBITS*16-1:0] disc2_cos;
+  wire [                                  `RQC_NUM_QUBITS*16-1:0] disc2_sin;
+  wire [                                  `RQC_NUM_QUBITS*32-1:0] disc2_thr;
   wire [                                       `RQC_NUM_FLUX-1:0] filter_enable;
   wire [                   `RQC_NUM_FLUX*`RQC_FILTER_TAPS*16-1:0] filter_taps;
   wire [                  `RQC_NUM_FLUX*`RQC_FILTER_SECTIONS-1:0] filter_on;
@@ -443,6 +447,10 @@ module rqc_top #(
       .disc_cos         (disc_cos),
       .disc_sin         (disc_sin),
       .disc_thr         (disc_thr),
+      .disc_mode        (disc_mode),
+      .disc2_cos        (disc2_cos),
+      .disc2_sin        (disc2_sin),
+      .disc2_thr        (disc2_thr),
       .filter_settling  (filter_settling),
       .filter_enable    (filter_enable),
       .filter_taps      (filter_taps),
@@ -770,6 +778,16 @@ module rqc_top #(
   wire [         READOUT_TONES*16-1:0] readout_disc_cos;
   wire [         READOUT_TONES*16-1:0] readout_disc_sin;
   wire [         READOUT_TONES*32-1:0] readout_disc_thr;
+  // Unread until the readout takes its three-state inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-net"
+  wire [            READOUT_TONES-1:0] readout_disc_mode;
+  wire [         READOUT_TONES*16-1:0] readout_disc2_cos;
+  wire [         READOUT_TONES*16-1:0] readout_disc2_sin;
+  wire [         READOUT_TONES*32-1:0] readout_disc2_thr;
+`pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [            READOUT_TONES-1:0] readout_res_valid;
   wire [            READOUT_TONES-1:0] readout_res_bit;
   wire [            READOUT_TONES-1:0] readout_res_late;
@@ -804,6 +822,10 @@ module rqc_top #(
       assign readout_disc_cos[USED*16+:RO_TONES*16] = disc_cos[FULL*16+:RO_TONES*16];
       assign readout_disc_sin[USED*16+:RO_TONES*16] = disc_sin[FULL*16+:RO_TONES*16];
       assign readout_disc_thr[USED*32+:RO_TONES*32] = disc_thr[FULL*32+:RO_TONES*32];
+      assign readout_disc_mode[USED+:RO_TONES] = disc_mode[FULL+:RO_TONES];
+      assign readout_disc2_cos[USED*16+:RO_TONES*16] = disc2_cos[FULL*16+:RO_TONES*16];
+      assign readout_disc2_sin[USED*16+:RO_TONES*16] = disc2_sin[FULL*16+:RO_TONES*16];
+      assign readout_disc2_thr[USED*32+:RO_TONES*32] = disc2_thr[FULL*32+:RO_TONES*32];
 
       // Absent tones report nothing
       assign res_valid[FULL+:`RQC_RO_TONES] = readout_res_valid[USED+:RO_TONES];

@@ -12,7 +12,7 @@ module rqc_calib_chk (
     input logic          commit_done_pulse,
     input logic [  15:0] version,
     input logic          op_rd_en,
-    input logic [3071:0] active_values,
+    input logic [4111:0] active_values,
     input logic          shadow_write,
     input logic          active_table_write,
     input logic          register_copy
@@ -124,7 +124,19 @@ bind rqc_calib_bank rqc_calib_chk u_calib_chk (
     .commit_done_pulse(commit_done_pulse),
     .version(version),
     .op_rd_en(op_rd_en),
-    .active_values({tone_freq, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr}),
+    .active_values({
+      tone_freq,
+      tone_amp,
+      flux_scale,
+      flux_offset,
+      disc_cos,
+      disc_sin,
+      disc_thr,
+      disc_mode,
+      disc2_cos,
+      disc2_sin,
+      disc2_thr
+    }),
     .shadow_write(u_regs.wr_en || u_table.host_wr_en),
     .active_table_write(u_table.writing_reg),
     .register_copy(u_regs.copy)

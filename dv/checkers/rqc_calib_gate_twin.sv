@@ -81,6 +81,58 @@ bind rqc_calib_regs rqc_gate_group_chk #(
     .words    (disc_active_reg)
 );
 
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(`RQC_NUM_QUBITS)
+) u_mode_shadow_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (mode_shadow_en),
+    .gclk     (mode_shadow_clk),
+    .request  (wr_mode || !rst_n),
+    .words    ('{mode_shadow_reg})
+);
+
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(64),
+    .WORDS(`RQC_NUM_QUBITS)
+) u_disc2_shadow_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (disc2_shadow_en),
+    .gclk     (disc2_shadow_clk),
+    .request  (wr_disc2 || !rst_n),
+    .words    (disc2_shadow_reg)
+);
+
+// The three-state active registers have a gate of their own, with the same
+// enable as the other active arrays
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(`RQC_NUM_QUBITS)
+) u_mode_active_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (active_en),
+    .gclk     (state_active_clk),
+    .request  (copy || !rst_n),
+    .words    ('{mode_active_reg})
+);
+
+bind rqc_calib_regs rqc_gate_group_chk #(
+    .WIDTH(64),
+    .WORDS(`RQC_NUM_QUBITS)
+) u_disc2_active_gate_twin (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .test_mode(test_mode),
+    .en       (active_en),
+    .gclk     (state_active_clk),
+    .request  (copy || !rst_n),
+    .words    (disc2_active_reg)
+);
+
 bind rqc_calib_table rqc_gate_group_chk #(
     .WIDTH(`RQC_OP_ENTRY_W)
 ) u_hold_gate_twin (

@@ -18,7 +18,7 @@ module rqc_commit_formal_twin #(
     input logic                       copy_busy,
     input logic                       commit_done_pulse,
     input logic [               15:0] version,
-    input logic [             3071:0] active_values,
+    input logic [             4111:0] active_values,
     input logic [             1023:0] tone_freq,
     input logic [             1023:0] tone_freq_active,
     input logic                       tone_freq_load,
@@ -74,7 +74,7 @@ module rqc_commit_formal_twin #(
 
   logic running_before;
   logic [15:0] version_before;
-  logic [3071:0] active_before;
+  logic [4111:0] active_before;
   logic [1023:0] freq_before;
   logic [FILTER_W-1:0] filter_before;
   logic [FILTER_CHANNELS-1:0] dirty_before;
@@ -258,7 +258,17 @@ bind rqc_calib_bank rqc_commit_formal_twin #(
     .commit_done_pulse(commit_done_pulse),
     .version(version),
     .active_values({
-      u_regs.tone_freq_active, tone_amp, flux_scale, flux_offset, disc_cos, disc_sin, disc_thr
+      u_regs.tone_freq_active,
+      tone_amp,
+      flux_scale,
+      flux_offset,
+      disc_cos,
+      disc_sin,
+      disc_thr,
+      disc_mode,
+      disc2_cos,
+      disc2_sin,
+      disc2_thr
     }),
     .tone_freq(tone_freq),
     .tone_freq_active(u_regs.tone_freq_active),
