@@ -1,15 +1,18 @@
 """Power tests at the top: flop table, activity counters and identical bring-ups."""
 
 import csv
+import os
 import sys
 from pathlib import Path
 
 TESTS = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(TESTS / "top"))
 sys.path.insert(0, str(TESTS / "top_review"))
+sys.path.insert(0, str(TESTS.parent / "scripts"))
 
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge  # noqa: E402
 
+import flop_domains  # noqa: E402
 import host as hostlib  # noqa: E402
 import programs  # noqa: E402
 from bridge import DeviceBridge  # noqa: E402
@@ -62,6 +65,38 @@ def power_setup(program):
     return setup
 
 
+def check_flop_sources():
+    """Fail unless the flop table's header names exactly the sources that this test's build reads.
+
+    The generator records a SHA-256 of its top, parameters, file lists and
+    every file they read. The same digest is worked out here from the top,
+    the file lists and the parameters that make hands the simulator (the
+    bound checkers are not lists and add no flops), so an RTL change after
+    the table was made fails here instead of miscounting.
+    """
+    with FLOP_TABLE.open() as handle:
+        header = [line.rstrip("\n") for line, _ in zip(handle, range(2))]
+    if not header or header[0] != flop_domains.GENERATED:
+        raise AssertionError(f"flop table {FLOP_TABLE.name} does not start with the generator's line; "
+                             "run make flop-domains")
+    if len(header) < 2 or not flop_domains.SOURCES.fullmatch(header[1]):
+        raise AssertionError(f"flop table {FLOP_TABLE.name} has no digest of its sources; run make flop-domains")
+    missing = [name for name in ("COCOTB_TOPLEVEL", "TEST_SOURCES", "TEST_PARAMS") if name not in os.environ]
+    if missing:
+        raise AssertionError(f"{', '.join(missing)} not set, so the flop table cannot be checked against this "
+                             "build; run the test through make")
+    lists = [item for item in os.environ["TEST_SOURCES"].split() if item.endswith(".f")]
+    parameters = os.environ["TEST_PARAMS"].split()
+    try:
+        build = flop_domains.sources_line(os.environ["COCOTB_TOPLEVEL"], lists, parameters)
+    except (OSError, ValueError) as error:
+        raise AssertionError(f"the sources of this build cannot be read for the flop table check: {error}")
+    if header[1] != build:
+        prefix = len("# Sources: ")
+        raise AssertionError(f"flop table {FLOP_TABLE.name} is stale: made from {header[1][prefix:]}, but this "
+                             f"build reads {build[prefix:]}; run make flop-domains")
+
+
 def read_flop_table():
     """The generated flop table as ({domain: (lane or None, datapath flops, all flops)}, free rows, parents).
 
@@ -70,11 +105,12 @@ def read_flop_table():
     its wrapper instance. The free domain comes in rows per unit and register
     group, which are summed here and also returned as (unit, group, all flops).
     ``parents`` maps a gate that sits on another gate's clock to that gate's
-    wrapper instance. A missing or unreadable table raises, so a test that
-    needs it fails.
+    wrapper instance. A missing, unreadable or stale table raises, so a test
+    that needs it fails.
     """
     if not FLOP_TABLE.is_file():
         raise AssertionError(f"no flop table {FLOP_TABLE.name}; run make flop-domains")
+    check_flop_sources()
     domains = {}
     free_rows = []
     parents = {}

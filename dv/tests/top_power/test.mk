@@ -3,6 +3,9 @@ top_power_TOP := rqc_top
 top_power_FILES := rtl/rqc_top.f $(sort $(wildcard dv/checkers/*.sv))
 top_power_MODULE := test_top_power
 top_power_TIMEOUT := 1800
+# The idle tests check the flop table's digest against the sources of this build
+run-sim-top_power run-verilator-top_power: export TEST_SOURCES = $(top_power_FILES)
+run-sim-top_power run-verilator-top_power: export TEST_PARAMS = $(top_power_PARAMS)
 
 TESTS += top_test_mode
 top_test_mode_TOP := rqc_top
