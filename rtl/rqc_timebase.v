@@ -16,6 +16,7 @@ module rqc_timebase (
     output wire [`RQC_TIME_W-1:0] timebase,
     output wire [`RQC_TIME_W-3:0] now_next,
     output wire                   sync_clear_pulse,
+    output wire                   sync_clear_next,
     output wire                   sync_done_pulse,
     output wire                   sync_ignored_pulse
 );
@@ -71,6 +72,7 @@ module rqc_timebase (
   assign timebase           = timebase_reg;
   assign now_next           = count_next[`RQC_TIME_W-1:2];
   assign sync_clear_pulse   = sync_load_reg;
+  assign sync_clear_next    = sync_load;
   assign sync_done_pulse    = sync_load_reg;
   assign sync_ignored_pulse = sync_ignored_reg;
 

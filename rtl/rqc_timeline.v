@@ -31,7 +31,7 @@ module rqc_timeline #(
     input  wire [                                             `RQC_TIME_W-1:0] epoch,
     input  wire                                                                drained,
     output wire [                                             `RQC_TIME_W-1:0] timebase,
-    output wire                                                                sync_clear_pulse,
+    output wire                                                                sync_clear_next,
     output wire                                                                sync_done_pulse,
     // Results
     input  wire [                                      `RQC_NUM_QUBITS*16-1:0] result_reg,
@@ -98,6 +98,7 @@ module rqc_timeline #(
   wire core_clear_n = rst_n & core_rst_n;
 
   // Timebase
+  wire sync_clear_pulse;
   wire sync_ignored_pulse;
   wire [CYCLE_W-1:0] now_next;
 
@@ -111,6 +112,7 @@ module rqc_timeline #(
       .timebase          (timebase),
       .now_next          (now_next),
       .sync_clear_pulse  (sync_clear_pulse),
+      .sync_clear_next   (sync_clear_next),
       .sync_done_pulse   (sync_done_pulse),
       .sync_ignored_pulse(sync_ignored_pulse)
   );

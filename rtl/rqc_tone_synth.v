@@ -5,8 +5,8 @@
 // the envelope read to the DAC register runs on the lane clock, eight cycles
 // from the event to the first sample at the port. Each tone has its own
 // player and phase path, and the mixer sums the tones into the DAC word. The
-// calibration bank shows a new frequency a cycle before it is active, and we
-// register it here once.
+// calibration bank shows a new frequency a cycle before it is active, and the
+// timeline shows the SYNC clear a cycle early, and we register both here.
 module rqc_tone_synth #(
     parameter TONES     = 4,
     parameter TONE_BASE = 0
@@ -16,7 +16,7 @@ module rqc_tone_synth #(
     input  wire                rst_n,
     input  wire                core_rst_n,
     input  wire                test_mode,
-    input  wire                sync_clear_pulse,
+    input  wire                sync_clear_next,
     // events
     input  wire [   TONES-1:0] tone_pulse_valid,
     input  wire [ TONES*2-1:0] tone_pulse_pos,
@@ -82,6 +82,17 @@ module rqc_tone_synth #(
     end
   end
 
+  // SYNC clear of the accumulators, on the ungated clock
+  reg sync_clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sync_clear_reg <= 1'b0;
+    end else begin
+      sync_clear_reg <= sync_clear_next;
+    end
+  end
+
   genvar tone;
   generate
     for (tone = 0; tone < TONES; tone = tone + 1) begin : g_tone
@@ -91,7 +102,7 @@ module rqc_tone_synth #(
       rqc_phase_acc u_acc (
           .clk             (clk),
           .rst_n           (rst_n),
-          .sync_clear_pulse(sync_clear_pulse),
+          .sync_clear_pulse(sync_clear_reg),
           .freq            (freq_reg[tone*32+:32]),
           .acc             (acc_out[tone*32+:32])
       );

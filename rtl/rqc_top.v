@@ -189,7 +189,7 @@ module rqc_top #(
 
   // Timeline
   wire [                                         `RQC_TIME_W-1:0] timebase;
-  wire                                                            sync_clear_pulse;
+  wire                                                            sync_clear_next;
   wire                                                            sync_done_pulse;
   wire                                                            timeline_empty;
   wire [                                                    52:0] late_info;
@@ -545,7 +545,7 @@ module rqc_top #(
       .epoch           (epoch),
       .drained         (drained),
       .timebase        (timebase),
-      .sync_clear_pulse(sync_clear_pulse),
+      .sync_clear_next (sync_clear_next),
       .sync_done_pulse (sync_done_pulse),
       .result_reg      (result_reg),
       .tone_pulse_valid(tone_pulse_valid),
@@ -605,7 +605,7 @@ module rqc_top #(
           .rst_n           (rst_n),
           .core_rst_n      (core_rst_n),
           .test_mode       (test_mode_reg),
-          .sync_clear_pulse(sync_clear_pulse),
+          .sync_clear_next (sync_clear_next),
           .tone_pulse_valid(tone_pulse_valid[TB+:XY_TONES]),
           .tone_pulse_pos  (tone_pulse_pos[TB*2+:XY_TONES*2]),
           .tone_pulse_start(tone_pulse_start[TB*11+:XY_TONES*11]),
@@ -645,7 +645,7 @@ module rqc_top #(
           .rst_n           (rst_n),
           .core_rst_n      (core_rst_n),
           .test_mode       (test_mode_reg),
-          .sync_clear_pulse(sync_clear_pulse),
+          .sync_clear_next (sync_clear_next),
           .tone_pulse_valid(tone_pulse_valid[TB+:RO_TONES]),
           .tone_pulse_pos  (tone_pulse_pos[TB*2+:RO_TONES*2]),
           .tone_pulse_start(tone_pulse_start[TB*11+:RO_TONES*11]),

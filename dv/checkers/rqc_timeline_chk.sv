@@ -10,6 +10,7 @@ module rqc_timeline_chk (
     input logic [  47:0] epoch,
     input logic [  47:0] timebase,
     input logic          sync_clear_pulse,
+    input logic          sync_clear_next,
     input logic          sync_done_pulse,
     input logic [  31:0] tone_pulse_valid,
     input logic [  31:0] tone_phase_valid,
@@ -68,6 +69,15 @@ module rqc_timeline_chk (
       epoch[47:2]
   ), 2'b00})
   else $error("SYNC did not load the epoch");
+
+  // The tone lines register the accumulator clear from its early copy
+  a_sync_clear_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> sync_clear_pulse == $past(
+      sync_clear_next
+  ))
+  else $error("SYNC clear copy out of step");
 
   // SYNC_DONE leaves on sync_done_pulse alone
   a_sync_done :
@@ -159,6 +169,7 @@ bind rqc_timeline rqc_timeline_chk u_timeline_chk (
     .epoch           (epoch),
     .timebase        (timebase),
     .sync_clear_pulse(sync_clear_pulse),
+    .sync_clear_next (sync_clear_next),
     .sync_done_pulse (sync_done_pulse),
     .tone_pulse_valid(tone_pulse_valid),
     .tone_phase_valid(tone_phase_valid),

@@ -279,7 +279,7 @@ async def sync_edge(env, epoch, armed=1, drained=1):
     pulses = []
     for _ in range(4):
         timebases.append(int(dut.timebase.value.to_unsigned()))
-        pulses.append((int(dut.sync_clear_pulse.value), int(dut.sync_done_pulse.value), int(dut.err_set.value.to_unsigned())))
+        pulses.append((int(dut.sync_clear_next.value), int(dut.sync_done_pulse.value), int(dut.err_set.value.to_unsigned())))
         await RisingEdge(dut.clk)
         await Timer(1, unit="ns")
     return timebases, pulses
@@ -298,7 +298,8 @@ async def test_sync(dut):
     assert timebases[0] == before + 4, "sync_in sampled in the wrong cycle"
     assert timebases[1] == 0x123456789A8, f"timebase {timebases[1]:x}"
     assert timebases[2] == 0x123456789AC
-    assert [pulse[0] for pulse in pulses] == [0, 1, 0, 0]
+    # The accumulator clear is shown a cycle ahead, for the tone lines to register
+    assert [pulse[0] for pulse in pulses] == [1, 0, 0, 0]
     assert [pulse[1] for pulse in pulses] == [0, 1, 0, 0]
     assert not any(pulse[2] >> ERR_SYNC_DONE & 1 for pulse in pulses), "SYNC_DONE set in err_set"
 

@@ -56,6 +56,7 @@ class ToneBench:
         self.base = int(dut.TONE_BASE.value)
         self.rng = np.random.default_rng(seed)
         self.failures = []
+        self.clear_announced = False
         self.model = None
         self.cycle = 0
         self.freq = [0] * self.tones
@@ -89,7 +90,7 @@ class ToneBench:
         self.envelopes = [list(e) for e in envelopes]
         dut.rst_n.value = 0
         dut.core_rst_n.value = 0
-        dut.sync_clear_pulse.value = 0
+        dut.sync_clear_next.value = 0
         dut.gate_en.value = 1
         self.idle_inputs()
         dut.tone_freq.value = pack(self.freq, 32)
@@ -142,7 +143,7 @@ class ToneBench:
     # One cycle
 
     async def step(self, pulses=None, phases=None, lmem=None, sync_clear=False, reset=False,
-                   core_reset=False):
+                   core_reset=False, clear_next=False):
         """Present the inputs of the current cycle and check its outputs.
 
         A block reset clears the line's frequency copy, and the model runs at
@@ -160,7 +161,12 @@ class ToneBench:
                      and not self.model.playing_any)
         dut.rst_n.value = int(not reset)
         dut.core_rst_n.value = int(not (reset or core_reset))
-        dut.sync_clear_pulse.value = int(sync_clear)
+        # The timeline shows the SYNC clear a cycle ahead, so a clear needs
+        # clear_next in the step before it
+        if sync_clear != self.clear_announced:
+            self.fail(f"cycle {self.cycle}: SYNC clear without clear_next in the step before")
+        self.clear_announced = clear_next
+        dut.sync_clear_next.value = int(clear_next)
         dut.tone_freq_load.value = int(freq_load)
         self.drive_events(pulses, phases)
         self.drive_lmem(lmem)
@@ -580,6 +586,7 @@ async def gated_clock(dut):
     schedule = bench.random_schedule(cycles, pulse_rate=0.004, phase_rate=0.004, long_pulses=False)
     await bench.run(schedule, cycles)
     await bench.drain()
+    await bench.step(clear_next=True)
     await bench.step(sync_clear=True)
     schedule = bench.random_schedule(400, pulse_rate=0.01, phase_rate=0.01, long_pulses=False)
     await bench.run(schedule, 440)
