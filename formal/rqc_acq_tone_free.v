@@ -22,9 +22,13 @@ module rqc_acq_tone (
     input  wire [                 31:0] acc,
     input  wire [                 31:0] freq,
     input  wire [   4*2*`RQC_ADC_W-1:0] adc,
+    input  wire                         three_state,
     input  wire [      `RQC_DISC_W-1:0] rot_cos,
     input  wire [      `RQC_DISC_W-1:0] rot_sin,
     input  wire [  `RQC_DISC_THR_W-1:0] threshold,
+    input  wire [      `RQC_DISC_W-1:0] rot2_cos,
+    input  wire [      `RQC_DISC_W-1:0] rot2_sin,
+    input  wire [  `RQC_DISC_THR_W-1:0] threshold2,
     input  wire                         host_req,
     input  wire                         host_we,
     input  wire [ `RQC_LMEM_ADDR_W-1:0] host_addr,
@@ -34,6 +38,7 @@ module rqc_acq_tone (
     output wire [ `RQC_LMEM_DATA_W-1:0] host_rdata,
     output wire                         result_load,
     output wire                         result_bit,
+    output wire                         result_leaked,
     output wire [   `RQC_ACQ_ACC_W-1:0] result_i,
     output wire [   `RQC_ACQ_ACC_W-1:0] result_q,
     output wire                         result_record,
@@ -50,6 +55,7 @@ module rqc_acq_tone (
   (* anyseq *) wire [`RQC_LMEM_DATA_W-1:0] any_host_rdata;
   (* anyseq *) wire any_result_load;
   (* anyseq *) wire any_result_bit;
+  (* anyseq *) wire any_result_leaked;
   (* anyseq *) wire [`RQC_ACQ_ACC_W-1:0] any_result_i;
   (* anyseq *) wire [`RQC_ACQ_ACC_W-1:0] any_result_q;
   (* anyseq *) wire any_result_record;
@@ -65,6 +71,7 @@ module rqc_acq_tone (
   assign host_rdata = any_host_rdata;
   assign result_load = any_result_load;
   assign result_bit = any_result_bit;
+  assign result_leaked = any_result_leaked;
   assign result_i = any_result_i;
   assign result_q = any_result_q;
   assign result_record = any_result_record;

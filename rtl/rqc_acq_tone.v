@@ -5,7 +5,7 @@
 // weight words from S - 4 on, one a cycle into a two-word window, and compute
 // the phase six cycles ahead of each ADC cycle so that the kernel meets the
 // ADC sample in the cycle it is registered. The integrated I and Q are
-// discriminated and handed to the feedline in cycle W + 8.
+// discriminated from W + 5 on and handed to the feedline in cycle W + 8.
 module rqc_acq_tone (
     input  wire                         clk,
     input  wire                         core_rst_n,
@@ -25,9 +25,13 @@ module rqc_acq_tone (
     input  wire [                 31:0] freq,
     input  wire [   4*2*`RQC_ADC_W-1:0] adc,
     // discriminator
+    input  wire                         three_state,
     input  wire [      `RQC_DISC_W-1:0] rot_cos,
     input  wire [      `RQC_DISC_W-1:0] rot_sin,
     input  wire [  `RQC_DISC_THR_W-1:0] threshold,
+    input  wire [      `RQC_DISC_W-1:0] rot2_cos,
+    input  wire [      `RQC_DISC_W-1:0] rot2_sin,
+    input  wire [  `RQC_DISC_THR_W-1:0] threshold2,
     // host access to the weight RAM
     input  wire                         host_req,
     input  wire                         host_we,
@@ -37,6 +41,7 @@ module rqc_acq_tone (
     // result, loaded by the feedline in this cycle
     output wire                         result_load,
     output wire                         result_bit,
+    output wire                         result_leaked,
     output wire [   `RQC_ACQ_ACC_W-1:0] result_i,
     output wire [   `RQC_ACQ_ACC_W-1:0] result_q,
     output wire                         result_record,
@@ -388,8 +393,9 @@ module rqc_acq_tone (
   reg sum_first;
   reg sum_last;
   reg acc_done;
-  reg [1:0] settle;
+  reg load_token;
   reg rotate_token;
+  reg join_token;
   reg result_token;
 
   always @(posedge clk) begin
@@ -398,17 +404,19 @@ module rqc_acq_tone (
       product_token <= 1'b0;
       sum_token     <= 1'b0;
       acc_done      <= 1'b0;
-      settle        <= 2'b00;
+      load_token    <= 1'b0;
       rotate_token  <= 1'b0;
+      join_token    <= 1'b0;
       result_token  <= 1'b0;
     end else begin
       kernel_token  <= kernel_valid;
       product_token <= kernel_token;
       sum_token     <= product_token;
       acc_done      <= sum_token && sum_last;
-      settle        <= {settle[0], acc_done};
-      rotate_token  <= settle[1];
-      result_token  <= rotate_token;
+      load_token    <= acc_done;
+      rotate_token  <= load_token;
+      join_token    <= rotate_token;
+      result_token  <= join_token;
     end
   end
 
@@ -458,19 +466,27 @@ module rqc_acq_tone (
     end
   end
 
-  // Discriminator, operands taken in W + 6 while the integrator still holds
+  // Discriminator, operands taken in W + 5 while the integrator still holds.
+  // The rotate stage runs in W + 6, the join in W + 7 and the state comes
+  // out in W + 8.
   rqc_discriminator u_discriminator (
-      .clk      (clk),
-      .load     (settle[1]),
-      .rotate   (rotate_token),
-      .acc_i    (acc_i_reg),
-      .acc_q    (acc_q_reg),
-      .rot_cos  (rot_cos),
-      .rot_sin  (rot_sin),
-      .threshold(threshold),
-      .value_i  (result_i),
-      .value_q  (result_q),
-      .bit_out  (result_bit)
+      .clk          (clk),
+      .load         (load_token),
+      .rotate       (rotate_token),
+      .join_products(join_token),
+      .acc_i        (acc_i_reg),
+      .acc_q        (acc_q_reg),
+      .three_state  (three_state),
+      .rot_cos      (rot_cos),
+      .rot_sin      (rot_sin),
+      .threshold    (threshold),
+      .rot2_cos     (rot2_cos),
+      .rot2_sin     (rot2_sin),
+      .threshold2   (threshold2),
+      .value_i      (result_i),
+      .value_q      (result_q),
+      .bit_out      (result_bit),
+      .leaked_out   (result_leaked)
   );
 
   // Window descriptors, from capture to result. At most three windows of one
@@ -516,7 +532,7 @@ module rqc_acq_tone (
   } = desc_reg[desc_head];
 
   assign busy = pend_valid || phase_active || |token_valid || read_active || shift_valid ||
-      kernel_token || product_token || sum_token || acc_done || |settle || rotate_token ||
-      result_token;
+      kernel_token || product_token || sum_token || acc_done || load_token || rotate_token ||
+      join_token || result_token;
 
 endmodule

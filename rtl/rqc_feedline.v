@@ -7,7 +7,8 @@
 // lowest running tone, or by its lowest tone when it runs on none, so a muted
 // tone that waits behind an older window never holds the record. We keep the
 // latest report cycle of every window seen so far and let a shot marker out
-// one cycle after the reports of all windows that entered before it.
+// one cycle after the reports of all windows that entered before it. The
+// record flags go to results a cycle ahead of the report they belong to.
 module rqc_feedline #(
     parameter integer TONES = `RQC_RO_TONES,
     parameter integer SEL_BASE = 80,
@@ -39,6 +40,10 @@ module rqc_feedline #(
     input  wire [      TONES*`RQC_DISC_W-1:0] disc_cos,
     input  wire [      TONES*`RQC_DISC_W-1:0] disc_sin,
     input  wire [  TONES*`RQC_DISC_THR_W-1:0] disc_thr,
+    input  wire [                  TONES-1:0] disc_mode,
+    input  wire [      TONES*`RQC_DISC_W-1:0] disc2_cos,
+    input  wire [      TONES*`RQC_DISC_W-1:0] disc2_sin,
+    input  wire [  TONES*`RQC_DISC_THR_W-1:0] disc2_thr,
     // lane memory bus
     input  wire                               lmem_req,
     input  wire                               lmem_we,
@@ -49,13 +54,14 @@ module rqc_feedline #(
     // results
     output reg  [                  TONES-1:0] res_valid,
     output reg  [                  TONES-1:0] res_bit,
+    output reg  [                  TONES-1:0] res_leaked,
     output reg  [                  TONES-1:0] res_late,
     output reg  [                  TONES-1:0] res_gap,
     output reg  [   TONES*`RQC_ACQ_ACC_W-1:0] res_i,
     output reg  [   TONES*`RQC_ACQ_ACC_W-1:0] res_q,
     output reg  [      TONES*`RQC_TIME_W-1:0] res_time,
-    output reg  [                  TONES-1:0] res_record,
-    output reg  [                  TONES-1:0] res_record_gap,
+    output reg  [                  TONES-1:0] res_record_next,
+    output reg  [                  TONES-1:0] res_record_gap_next,
     output reg  [                TONES*8-1:0] res_mask,
     output reg  [                  TONES-1:0] res_credit,
     output reg  [                  TONES-1:0] res_shot,
@@ -134,6 +140,7 @@ module rqc_feedline #(
   // Tones
   wire [TONES-1:0] tone_load;
   wire [TONES-1:0] tone_bit;
+  wire [TONES-1:0] tone_leaked;
   wire [ACC_W-1:0] tone_i[0:TONES-1];
   wire [ACC_W-1:0] tone_q[0:TONES-1];
   wire [TONES-1:0] tone_record;
@@ -166,9 +173,13 @@ module rqc_feedline #(
           .acc              (acc[32*g+:32]),
           .freq             (freq[32*g+:32]),
           .adc              (adc),
+          .three_state      (disc_mode[g]),
           .rot_cos          (disc_cos[DISC_W*g+:DISC_W]),
           .rot_sin          (disc_sin[DISC_W*g+:DISC_W]),
           .threshold        (disc_thr[THR_W*g+:THR_W]),
+          .rot2_cos         (disc2_cos[DISC_W*g+:DISC_W]),
+          .rot2_sin         (disc2_sin[DISC_W*g+:DISC_W]),
+          .threshold2       (disc2_thr[THR_W*g+:THR_W]),
           .host_req         (host_req),
           .host_we          (lmem_we),
           .host_addr        (lmem_addr),
@@ -176,6 +187,7 @@ module rqc_feedline #(
           .host_rdata       (tone_rdata[g]),
           .result_load      (tone_load[g]),
           .result_bit       (tone_bit[g]),
+          .result_leaked    (tone_leaked[g]),
           .result_i         (tone_i[g]),
           .result_q         (tone_q[g]),
           .result_record    (tone_record[g]),
@@ -384,11 +396,15 @@ module rqc_feedline #(
     end
   end
 
+  // State 2 is only ever reported by a running tone, and the line is clear
+  // in every other cycle
   always @(posedge clk) begin
     if (!core_rst_n) begin
-      res_valid <= {TONES{1'b0}};
+      res_valid  <= {TONES{1'b0}};
+      res_leaked <= {TONES{1'b0}};
     end else begin
-      res_valid <= tone_load | muted_report;
+      res_valid  <= tone_load | muted_report;
+      res_leaked <= tone_load & tone_leaked;
     end
   end
 
@@ -401,8 +417,6 @@ module rqc_feedline #(
         res_i[ACC_W*t+:ACC_W]      <= tone_i[t];
         res_q[ACC_W*t+:ACC_W]      <= tone_q[t];
         res_time[TIME_W*t+:TIME_W] <= report_time[t];
-        res_record[t]              <= tone_record[t];
-        res_record_gap[t]          <= tone_record_gap[t];
         res_mask[8*t+:8]           <= tone_mask[t];
         res_credit[t]              <= tone_credit[t];
         res_shot[t]                <= tone_shot[t];
@@ -413,12 +427,22 @@ module rqc_feedline #(
         res_i[ACC_W*t+:ACC_W]      <= {ACC_W{1'b0}};
         res_q[ACC_W*t+:ACC_W]      <= {ACC_W{1'b0}};
         res_time[TIME_W*t+:TIME_W] <= muted_head_payload[t][TIME_W-1:0];
-        res_record[t]              <= muted_head_payload[t][PAYLOAD_RECORD];
-        res_record_gap[t]          <= muted_head_payload[t][PAYLOAD_RECORD_GAP];
         res_mask[8*t+:8]           <= muted_head_payload[t][PAYLOAD_MASK+:8];
         res_credit[t]              <= muted_head_payload[t][PAYLOAD_CREDIT];
         res_shot[t]                <= muted_head_payload[t][PAYLOAD_SHOT];
       end
+    end
+  end
+
+  // Record flags of the reports of the next cycle, zero for a tone that does
+  // not report then. Results registers them at its own boundary, so they
+  // reach its record build from a register in the report cycle.
+  always @(*) begin
+    for (t = 0; t < TONES; t = t + 1) begin
+      res_record_next[t] = (tone_load[t] && tone_record[t]) ||
+          (muted_report[t] && muted_head_payload[t][PAYLOAD_RECORD]);
+      res_record_gap_next[t] = (tone_load[t] && tone_record_gap[t]) ||
+          (muted_report[t] && muted_head_payload[t][PAYLOAD_RECORD_GAP]);
     end
   end
 

@@ -26,8 +26,8 @@ module rqc_results #(
     input  wire [               `RQC_NUM_QUBITS-1:0] res_late,
     input  wire [               `RQC_NUM_QUBITS-1:0] res_gap,
     input  wire [   `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time,
-    input  wire [               `RQC_NUM_QUBITS-1:0] res_record,
-    input  wire [               `RQC_NUM_QUBITS-1:0] res_record_gap,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_record_next,
+    input  wire [               `RQC_NUM_QUBITS-1:0] res_record_gap_next,
     input  wire [             `RQC_NUM_QUBITS*8-1:0] res_mask,
     input  wire [               `RQC_NUM_QUBITS-1:0] res_credit,
     input  wire [               `RQC_NUM_QUBITS-1:0] res_shot,
@@ -208,6 +208,21 @@ module rqc_results #(
   assign next_shot[0] = line_shots[0][SHOT_W-1:0] + {{(SHOT_W - 1) {1'b0}}, 1'b1};
   assign next_shot[1] = line_shots[1][SHOT_W-1:0] + {{(SHOT_W - 1) {1'b0}}, 1'b1};
 
+  // Record flags, sent by readout a cycle ahead of their report. Registering
+  // them here starts the record build's deep cone at a register of ours.
+  reg [QUBITS-1:0] record_reg;
+  reg [QUBITS-1:0] record_gap_reg;
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      record_reg     <= {QUBITS{1'b0}};
+      record_gap_reg <= {QUBITS{1'b0}};
+    end else begin
+      record_reg     <= res_record_next;
+      record_gap_reg <= res_record_gap_next;
+    end
+  end
+
   // Record build, one candidate per record tone of a window event. A record
   // tone that ran reports in W + 9 together with every other running tone of
   // its window, and those are the only reports of the cycle with its mask
@@ -236,9 +251,9 @@ module rqc_results #(
         leaked = 8'd0;
       end
       shot = ahead[q] ? next_shot[l] : line_shots[l][SHOT_W-1:0];
-      build_valid[q] = core_rst_n && res_valid[q] && res_record[q] && res_credit[q];
+      build_valid[q] = core_rst_n && res_valid[q] && record_reg[q] && res_credit[q];
       build_data[STAGED_W*q+:STAGED_W] = {
-        l[0], shot, leaked, res_record_gap[q], res_late[q], bits, tones, res_time[TIME_W*q+:TIME_W]
+        l[0], shot, leaked, record_gap_reg[q], res_late[q], bits, tones, res_time[TIME_W*q+:TIME_W]
       };
     end
   end
@@ -255,7 +270,7 @@ module rqc_results #(
   reg [DROP_COUNT_W-1:0] drop_count;
   reg [`RQC_RES_DROPS_W-1:0] record_drops;
 
-  wire [QUBITS-1:0] drops_now = {QUBITS{core_rst_n}} & res_valid & res_record & ~res_credit;
+  wire [QUBITS-1:0] drops_now = {QUBITS{core_rst_n}} & res_valid & record_reg & ~res_credit;
   wire drops_clk;
 
   always @(*) begin : drops

@@ -248,8 +248,8 @@ module rqc_top #(
   wire [                                  `RQC_NUM_QUBITS*32-1:0] res_i;
   wire [                                  `RQC_NUM_QUBITS*32-1:0] res_q;
   wire [                         `RQC_NUM_QUBITS*`RQC_TIME_W-1:0] res_time;
-  wire [                                     `RQC_NUM_QUBITS-1:0] res_record;
-  wire [                                     `RQC_NUM_QUBITS-1:0] res_record_gap;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_record_next;
+  wire [                                     `RQC_NUM_QUBITS-1:0] res_record_gap_next;
   wire [                                   `RQC_NUM_QUBITS*8-1:0] res_mask;
   wire [                                     `RQC_NUM_QUBITS-1:0] res_credit;
   wire [                                     `RQC_NUM_QUBITS-1:0] res_shot;
@@ -778,25 +778,20 @@ module rqc_top #(
   wire [         READOUT_TONES*16-1:0] readout_disc_cos;
   wire [         READOUT_TONES*16-1:0] readout_disc_sin;
   wire [         READOUT_TONES*32-1:0] readout_disc_thr;
-  // Unread until the readout takes its three-state inputs
-  /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
   wire [            READOUT_TONES-1:0] readout_disc_mode;
   wire [         READOUT_TONES*16-1:0] readout_disc2_cos;
   wire [         READOUT_TONES*16-1:0] readout_disc2_sin;
   wire [         READOUT_TONES*32-1:0] readout_disc2_thr;
-`pragma diagnostic pop
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [            READOUT_TONES-1:0] readout_res_valid;
   wire [            READOUT_TONES-1:0] readout_res_bit;
+  wire [            READOUT_TONES-1:0] readout_res_leaked;
   wire [            READOUT_TONES-1:0] readout_res_late;
   wire [            READOUT_TONES-1:0] readout_res_gap;
   wire [         READOUT_TONES*32-1:0] readout_res_i;
   wire [         READOUT_TONES*32-1:0] readout_res_q;
   wire [READOUT_TONES*`RQC_TIME_W-1:0] readout_res_time;
-  wire [            READOUT_TONES-1:0] readout_res_record;
-  wire [            READOUT_TONES-1:0] readout_res_record_gap;
+  wire [            READOUT_TONES-1:0] readout_res_record_next;
+  wire [            READOUT_TONES-1:0] readout_res_record_gap_next;
   wire [          READOUT_TONES*8-1:0] readout_res_mask;
   wire [            READOUT_TONES-1:0] readout_res_credit;
   wire [            READOUT_TONES-1:0] readout_res_shot;
@@ -830,13 +825,14 @@ module rqc_top #(
       // Absent tones report nothing
       assign res_valid[FULL+:`RQC_RO_TONES] = readout_res_valid[USED+:RO_TONES];
       assign res_bit[FULL+:`RQC_RO_TONES] = readout_res_bit[USED+:RO_TONES];
+      assign res_leaked[FULL+:`RQC_RO_TONES] = readout_res_leaked[USED+:RO_TONES];
       assign res_late[FULL+:`RQC_RO_TONES] = readout_res_late[USED+:RO_TONES];
       assign res_gap[FULL+:`RQC_RO_TONES] = readout_res_gap[USED+:RO_TONES];
       assign res_i[FULL*32+:`RQC_RO_TONES*32] = readout_res_i[USED*32+:RO_TONES*32];
       assign res_q[FULL*32+:`RQC_RO_TONES*32] = readout_res_q[USED*32+:RO_TONES*32];
       assign res_time[FULL*`RQC_TIME_W+:`RQC_RO_TONES*`RQC_TIME_W] = readout_res_time[USED*`RQC_TIME_W+:RO_TONES*`RQC_TIME_W];
-      assign res_record[FULL+:`RQC_RO_TONES] = readout_res_record[USED+:RO_TONES];
-      assign res_record_gap[FULL+:`RQC_RO_TONES] = readout_res_record_gap[USED+:RO_TONES];
+      assign res_record_next[FULL+:`RQC_RO_TONES] = readout_res_record_next[USED+:RO_TONES];
+      assign res_record_gap_next[FULL+:`RQC_RO_TONES] = readout_res_record_gap_next[USED+:RO_TONES];
       assign res_mask[FULL*8+:`RQC_RO_TONES*8] = readout_res_mask[USED*8+:RO_TONES*8];
       assign res_credit[FULL+:`RQC_RO_TONES] = readout_res_credit[USED+:RO_TONES];
       assign res_shot[FULL+:`RQC_RO_TONES] = readout_res_shot[USED+:RO_TONES];
@@ -847,93 +843,95 @@ module rqc_top #(
   rqc_readout #(
       .TONES(RO_TONES)
   ) u_readout (
-      .clk            (clk),
-      .lane_clk       (lane_clk[LANE_ACQ0+:`RQC_NUM_ACQ_LINES]),
-      .rst_n          (rst_n),
-      .core_rst_n     (core_rst_n),
-      .test_mode      (test_mode_reg),
-      .timebase       (timebase),
-      .adc_data       (adc_data),
-      .ro_acc         (ro_acc),
-      .ro_freq        (readout_freq),
-      .ro_freq_load   (tone_freq_load),
-      .win_valid      (readout_win_valid),
-      .win_pos        (readout_win_pos),
-      .win_len        (readout_win_len),
-      .win_wstart     (readout_win_wstart),
-      .win_late       (readout_win_late),
-      .win_gap        (readout_win_gap),
-      .win_first      (readout_win_first),
-      .win_mask       (readout_win_mask),
-      .win_credit     (readout_win_credit),
-      .win_shot       (readout_win_shot),
-      .win_time       (readout_win_time),
-      .win_delay      (readout_win_delay),
-      .marker_valid   (marker_valid),
-      .disc_cos       (readout_disc_cos),
-      .disc_sin       (readout_disc_sin),
-      .disc_thr       (readout_disc_thr),
-      .lmem_req       (lmem_req),
-      .lmem_we        (lmem_we),
-      .lmem_sel       (lmem_sel),
-      .lmem_addr      (lmem_addr),
-      .lmem_wdata     (lmem_wdata),
-      .lmem_rdata     (lmem_rdata_readout),
-      .res_valid      (readout_res_valid),
-      .res_bit        (readout_res_bit),
-      .res_late       (readout_res_late),
-      .res_gap        (readout_res_gap),
-      .res_i          (readout_res_i),
-      .res_q          (readout_res_q),
-      .res_time       (readout_res_time),
-      .res_record     (readout_res_record),
-      .res_record_gap (readout_res_record_gap),
-      .res_mask       (readout_res_mask),
-      .res_credit     (readout_res_credit),
-      .res_shot       (readout_res_shot),
-      .res_marker     (res_marker),
-      .res_marker_shot(res_marker_shot),
-      .busy           (lane_busy[LANE_ACQ0+:`RQC_NUM_ACQ_LINES])
+      .clk                (clk),
+      .lane_clk           (lane_clk[LANE_ACQ0+:`RQC_NUM_ACQ_LINES]),
+      .rst_n              (rst_n),
+      .core_rst_n         (core_rst_n),
+      .test_mode          (test_mode_reg),
+      .timebase           (timebase),
+      .adc_data           (adc_data),
+      .ro_acc             (ro_acc),
+      .ro_freq            (readout_freq),
+      .ro_freq_load       (tone_freq_load),
+      .win_valid          (readout_win_valid),
+      .win_pos            (readout_win_pos),
+      .win_len            (readout_win_len),
+      .win_wstart         (readout_win_wstart),
+      .win_late           (readout_win_late),
+      .win_gap            (readout_win_gap),
+      .win_first          (readout_win_first),
+      .win_mask           (readout_win_mask),
+      .win_credit         (readout_win_credit),
+      .win_shot           (readout_win_shot),
+      .win_time           (readout_win_time),
+      .win_delay          (readout_win_delay),
+      .marker_valid       (marker_valid),
+      .disc_cos           (readout_disc_cos),
+      .disc_sin           (readout_disc_sin),
+      .disc_thr           (readout_disc_thr),
+      .disc_mode          (readout_disc_mode),
+      .disc2_cos          (readout_disc2_cos),
+      .disc2_sin          (readout_disc2_sin),
+      .disc2_thr          (readout_disc2_thr),
+      .lmem_req           (lmem_req),
+      .lmem_we            (lmem_we),
+      .lmem_sel           (lmem_sel),
+      .lmem_addr          (lmem_addr),
+      .lmem_wdata         (lmem_wdata),
+      .lmem_rdata         (lmem_rdata_readout),
+      .res_valid          (readout_res_valid),
+      .res_bit            (readout_res_bit),
+      .res_leaked         (readout_res_leaked),
+      .res_late           (readout_res_late),
+      .res_gap            (readout_res_gap),
+      .res_i              (readout_res_i),
+      .res_q              (readout_res_q),
+      .res_time           (readout_res_time),
+      .res_record_next    (readout_res_record_next),
+      .res_record_gap_next(readout_res_record_gap_next),
+      .res_mask           (readout_res_mask),
+      .res_credit         (readout_res_credit),
+      .res_shot           (readout_res_shot),
+      .res_marker         (res_marker),
+      .res_marker_shot    (res_marker_shot),
+      .busy               (lane_busy[LANE_ACQ0+:`RQC_NUM_ACQ_LINES])
   );
-
-  // Tied off until the readout reports state 2
-  assign res_leaked = {`RQC_NUM_QUBITS{1'b0}};
 
   // Results
   rqc_results u_results (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .core_rst_n     (core_rst_n),
-      .test_mode      (test_mode_reg),
-      .res_valid      (res_valid),
-      .res_bit        (res_bit),
-      .res_leaked     (res_leaked),
-      .res_late       (res_late),
-      .res_gap        (res_gap),
-      .res_time       (res_time),
-      .res_record     (res_record),
-      .res_record_gap (res_record_gap),
-      .res_mask       (res_mask),
-      .res_credit     (res_credit),
-      .res_shot       (res_shot),
-      .res_marker     (res_marker),
-      .res_marker_shot(res_marker_shot),
-      .res_i          (res_i),
-      .res_q          (res_q),
-      .version        (version),
-      .credit_take    (credit_take),
-      .core_state     (core_state),
-      .drained        (drained),
-      .rb_res_req     (rb_res_req),
-      .rb_we          (rb_we),
-      .rb_addr        (rb_addr),
-      .rb_wdata       (rb_wdata),
-      .rb_wstrb       (rb_wstrb),
-      .rb_res_ack     (rb_res_ack),
-      .rb_res_rdata   (rb_res_rdata),
-      .result_reg     (result_reg),
-      .credits_free   (credits_free),
-      .results_busy   (results_busy)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .core_rst_n         (core_rst_n),
+      .test_mode          (test_mode_reg),
+      .res_valid          (res_valid),
+      .res_bit            (res_bit),
+      .res_leaked         (res_leaked),
+      .res_late           (res_late),
+      .res_gap            (res_gap),
+      .res_time           (res_time),
+      .res_record_next    (res_record_next),
+      .res_record_gap_next(res_record_gap_next),
+      .res_mask           (res_mask),
+      .res_credit         (res_credit),
+      .res_shot           (res_shot),
+      .res_marker         (res_marker),
+      .res_marker_shot    (res_marker_shot),
+      .res_i              (res_i),
+      .res_q              (res_q),
+      .version            (version),
+      .credit_take        (credit_take),
+      .core_state         (core_state),
+      .drained            (drained),
+      .rb_res_req         (rb_res_req),
+      .rb_we              (rb_we),
+      .rb_addr            (rb_addr),
+      .rb_wdata           (rb_wdata),
+      .rb_wstrb           (rb_wstrb),
+      .rb_res_ack         (rb_res_ack),
+      .rb_res_rdata       (rb_res_rdata),
+      .result_reg         (result_reg),
+      .credits_free       (credits_free),
+      .results_busy       (results_busy)
   );
 
   // Power manager

@@ -1,6 +1,6 @@
 // Bound checkers of the readout: window spacing, result timing, host access,
-// weight reads, operand isolation, the feedline's busy and marker bookkeeping
-// and the frequency copy
+// weight reads, operand isolation, the states reported, the feedline's busy
+// and marker bookkeeping and the frequency copy
 
 module rqc_acq_tone_chk (
     input logic         clk,
@@ -165,19 +165,88 @@ endmodule
 
 module rqc_discriminator_chk (
     input logic        clk,
+    input logic        load,
     input logic        rotate,
+    input logic        join_products,
+    input logic        three_state,
+    input logic        three_state_reg,
     input logic [31:0] i_gated,
     input logic [31:0] q_gated,
     input logic [15:0] cos_gated,
-    input logic [15:0] sin_inverted
+    input logic [15:0] sin_inverted,
+    input logic [31:0] i2_gated,
+    input logic [31:0] q2_gated,
+    input logic [15:0] cos2_gated,
+    input logic [15:0] sin2_inverted,
+    input logic [15:0] cos2_operand,
+    input logic [15:0] sin2_operand,
+    input logic [31:0] threshold2_operand,
+    input logic [34:0] e1,
+    input logic [34:0] e2,
+    input logic [35:0] e3,
+    input logic        bit_out,
+    input logic        leaked_out
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
-  // Rotation multipliers see zero operands outside the rotate cycle
+  // The state is checked in the cycle after the join, when the tone reports it
+  logic decided = 1'b0;
+
+  always_ff @(posedge clk) decided <= join_products;
+
+  // Rotation multipliers see zero operands outside the rotate cycle, and the
+  // second line's also in two-state mode
   a_rotate_idle :
   assert property (!rotate |-> i_gated == 0 && q_gated == 0 && cos_gated == 0 && sin_inverted == 0);
+  a_rotate2_idle :
+  assert property (!(rotate && three_state_reg) |-> i2_gated == 0 && q2_gated == 0 &&
+      cos2_gated == 0 && sin2_inverted == 0);
+
+  // The second line's operands change only at a load, and a two-state window
+  // loads them as zero
+  a_line2_two_state :
+  assert property (load |=> three_state_reg || (cos2_operand == 0 && sin2_operand == 0 &&
+      threshold2_operand == 0));
+
+  // The mode of a window is the one it loaded with
+  logic mode_seen;
+  logic mode_valid = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      mode_seen  <= three_state;
+      mode_valid <= 1'b1;
+    end
+  end
+
+  a_mode_loaded :
+  assert property (mode_valid |-> three_state_reg == mode_seen);
+
+  // E3 is E1 + E2 in full width, and the state is the largest of the scores
+  // 0, E1 and E1 + E2, a tie going to the lower state. It is never 3, and
+  // never 2 in two-state mode.
+  logic signed [37:0] score1;
+  logic signed [37:0] score2;
+  logic [1:0] state_expected;
+
+  always_comb begin
+    score1 = 38'(signed'(e1));
+    score2 = 38'(signed'(e1)) + 38'(signed'(e2));
+    if (three_state_reg && score2 > score1 && score2 > 0) state_expected = 2'd2;
+    else if (score1 > 0) state_expected = 2'd1;
+    else state_expected = 2'd0;
+  end
+
+  a_e3_sum :
+  assert property (decided && three_state_reg |-> 38'(signed'(e3)) == score2);
+  a_one_state :
+  assert property (decided |-> !(bit_out && leaked_out));
+  a_two_state_no_leak :
+  assert property (decided && !three_state_reg |-> !leaked_out);
+  a_state :
+  assert property (decided |-> {leaked_out, bit_out} == state_expected);
 
 endmodule
 
@@ -195,10 +264,18 @@ module rqc_feedline_chk #(
     input logic [  TONES-1:0] muted_overflow,
     input logic [  TONES-1:0] muted_clear,
     input logic [  TONES-1:0] tone_load,
+    input logic [  TONES-1:0] muted_report,
     input logic [  TONES-1:0] tone_busy,
     input logic               muted_any,
     input logic [        2:0] group_used,
     input logic [  TONES-1:0] res_valid,
+    input logic [  TONES-1:0] res_bit,
+    input logic [  TONES-1:0] res_leaked,
+    input logic [  TONES-1:0] res_late,
+    input logic [  TONES-1:0] res_gap,
+    input logic [  TONES-1:0] res_record_next,
+    input logic [  TONES-1:0] res_record_gap_next,
+    input logic [  TONES-1:0] disc_mode,
     input logic               res_marker,
     input logic               busy,
     input logic               lmem_req,
@@ -233,6 +310,22 @@ module rqc_feedline_chk #(
         record_tone & members
     ) && ((members & ~muted) == 0 || (record_tone & members & ~muted) != 0));
   end
+
+  // A report holds state 0, 1 or 2, a muted one state 0, and a tone in
+  // two-state mode never reports state 2. DISC_MODE changes only at a commit,
+  // which waits for the block to drain.
+  a_state_reported :
+  assert property (disable iff (!core_rst_n) (res_valid & res_bit & res_leaked) == 0);
+  a_muted_state :
+  assert property (disable iff (!core_rst_n)
+      (res_valid & (res_late | res_gap) & (res_bit | res_leaked)) == 0);
+  a_two_state_reported :
+  assert property (disable iff (!core_rst_n) (res_valid & res_leaked & ~disc_mode) == 0);
+
+  // The record flags go out only a cycle ahead of a report
+  a_record_next :
+  assert property (disable iff (!core_rst_n)
+      ((res_record_next | res_record_gap_next) & ~(tone_load | muted_report)) == 0);
 
   // Every muted window finds a slot
   a_muted_room :
@@ -331,38 +424,62 @@ bind rqc_acq_sample rqc_acq_sample_chk u_rqc_acq_sample_chk (
 );
 
 bind rqc_discriminator rqc_discriminator_chk u_rqc_discriminator_chk (
-    .clk         (clk),
-    .rotate      (rotate),
-    .i_gated     (i_gated),
-    .q_gated     (q_gated),
-    .cos_gated   (cos_gated),
-    .sin_inverted(sin_inverted)
+    .clk               (clk),
+    .load              (load),
+    .rotate            (rotate),
+    .join_products     (join_products),
+    .three_state       (three_state),
+    .three_state_reg   (three_state_reg),
+    .i_gated           (g_line[0].i_gated),
+    .q_gated           (g_line[0].q_gated),
+    .cos_gated         (g_line[0].cos_gated),
+    .sin_inverted      (g_line[0].sin_inverted),
+    .i2_gated          (g_line[1].i_gated),
+    .q2_gated          (g_line[1].q_gated),
+    .cos2_gated        (g_line[1].cos_gated),
+    .sin2_inverted     (g_line[1].sin_inverted),
+    .cos2_operand      (line_cos_reg[31:16]),
+    .sin2_operand      (line_sin_reg[31:16]),
+    .threshold2_operand(line_threshold_reg[63:32]),
+    .e1                (e1),
+    .e2                (e2),
+    .e3                (e3),
+    .bit_out           (bit_out),
+    .leaked_out        (leaked_out)
 );
 
 bind rqc_feedline rqc_feedline_chk #(
     .TONES   (TONES),
     .SEL_BASE(SEL_BASE)
 ) u_rqc_feedline_chk (
-    .clk           (clk),
-    .core_rst_n    (core_rst_n),
-    .win_valid     (win_valid),
-    .win_first     (win_first),
-    .win_mask      (win_mask),
-    .muted         (muted),
-    .record_tone   (record_tone),
-    .muted_overflow(muted_overflow),
-    .muted_clear   (muted_clear),
-    .tone_load     (tone_load),
-    .tone_busy     (tone_busy),
-    .muted_any     (muted_any),
-    .group_used    (group_used),
-    .res_valid     (res_valid),
-    .res_marker    (res_marker),
-    .busy          (busy),
-    .lmem_req      (lmem_req),
-    .lmem_we       (lmem_we),
-    .lmem_sel      (lmem_sel),
-    .lmem_rdata    (lmem_rdata)
+    .clk                (clk),
+    .core_rst_n         (core_rst_n),
+    .win_valid          (win_valid),
+    .win_first          (win_first),
+    .win_mask           (win_mask),
+    .muted              (muted),
+    .record_tone        (record_tone),
+    .muted_overflow     (muted_overflow),
+    .muted_clear        (muted_clear),
+    .tone_load          (tone_load),
+    .muted_report       (muted_report),
+    .tone_busy          (tone_busy),
+    .muted_any          (muted_any),
+    .group_used         (group_used),
+    .res_valid          (res_valid),
+    .res_bit            (res_bit),
+    .res_leaked         (res_leaked),
+    .res_late           (res_late),
+    .res_gap            (res_gap),
+    .res_record_next    (res_record_next),
+    .res_record_gap_next(res_record_gap_next),
+    .disc_mode          (disc_mode),
+    .res_marker         (res_marker),
+    .busy               (busy),
+    .lmem_req           (lmem_req),
+    .lmem_we            (lmem_we),
+    .lmem_sel           (lmem_sel),
+    .lmem_rdata         (lmem_rdata)
 );
 
 bind rqc_readout rqc_readout_freq_chk #(

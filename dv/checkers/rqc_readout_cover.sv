@@ -10,6 +10,8 @@ module rqc_readout_cover (
     input logic [ 7:0] res_valid,
     input logic [ 7:0] res_late,
     input logic [ 7:0] res_gap,
+    input logic [ 7:0] res_leaked,
+    input logic [ 7:0] disc_mode,
     input logic        busy
 );
 
@@ -41,6 +43,34 @@ module rqc_readout_cover (
   cp_readout_eight_ends :
   cover property (@(posedge clk) core_rst_n && &res_valid);
 
+  cp_readout_leaked :
+  cover property (@(posedge clk) core_rst_n && |(res_valid & res_leaked));
+
+  cp_readout_muted_three_state :
+  cover property (@(posedge clk) core_rst_n && |(res_valid & (res_late | res_gap) & disc_mode));
+
+  cp_readout_modes_together :
+  cover property (@(posedge clk) core_rst_n && |(res_valid & ~res_late & ~res_gap & disc_mode) &&
+      |(res_valid & ~res_late & ~res_gap & ~disc_mode));
+
+endmodule
+
+// A three-state window on the boundary between states 0 and 2, decided in
+// the cycle after the join
+module rqc_discriminator_cover (
+    input logic        clk,
+    input logic        join_products,
+    input logic        three_state_reg,
+    input logic [35:0] e3
+);
+
+  logic decided = 1'b0;
+
+  always_ff @(posedge clk) decided <= join_products;
+
+  cp_readout_three_state_tie :
+  cover property (@(posedge clk) decided && three_state_reg && e3 == 0);
+
 endmodule
 
 bind rqc_feedline rqc_readout_cover u_readout_cover (
@@ -53,5 +83,14 @@ bind rqc_feedline rqc_readout_cover u_readout_cover (
     .res_valid (res_valid),
     .res_late  (res_late),
     .res_gap   (res_gap),
+    .res_leaked(res_leaked),
+    .disc_mode (disc_mode),
     .busy      (busy)
+);
+
+bind rqc_discriminator rqc_discriminator_cover u_discriminator_cover (
+    .clk            (clk),
+    .join_products  (join_products),
+    .three_state_reg(three_state_reg),
+    .e3             (e3)
 );

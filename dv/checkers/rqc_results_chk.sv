@@ -14,6 +14,8 @@ module rqc_results_chk #(
     input logic [         QUBITS-1:0] res_valid,
     input logic [         QUBITS-1:0] res_bit,
     input logic [         QUBITS-1:0] res_leaked,
+    input logic [         QUBITS-1:0] record_reg,
+    input logic [         QUBITS-1:0] record_gap_reg,
     input logic [                1:0] res_marker,
     input logic [                1:0] res_marker_shot,
     input logic [                1:0] open_parity_reg,
@@ -90,6 +92,11 @@ module rqc_results_chk #(
   assert property (disable iff (!rst_n) !hist_cfg_write |-> hist_cfg_now == hist_cfg_held);
   a_hist_cfg_written :
   assert property (disable iff (!rst_n) hist_cfg_write |=> hist_cfg_held == $past(hist_cfg_now));
+
+  // Readout sends the record flags only in the cycle before a report
+  a_record_flags_reported :
+  assert property (disable iff (!rst_n || !core_rst_n)
+      ((record_reg | record_gap_reg) & ~res_valid) == '0);
 
   // Result sequence numbers step by one per report
   logic [7:0] expected_seq[QUBITS];
@@ -171,6 +178,8 @@ bind rqc_results rqc_results_chk #(
     .res_valid      (res_valid),
     .res_bit        (res_bit),
     .res_leaked     (res_leaked),
+    .record_reg     (record_reg),
+    .record_gap_reg (record_gap_reg),
     .res_marker     (res_marker),
     .res_marker_shot(res_marker_shot),
     .open_parity_reg(open_parity_reg),

@@ -186,6 +186,12 @@ def operation(opcode, mask=None, mask_register=None, cond=False, own=False, pola
 
 # Opcode-table entry
 
+# COND_SET values; 3 is reserved and acts as COND_SET_1
+COND_SET_1 = 0
+COND_SET_2 = 1
+COND_SET_12 = 2
+COND_SET_RESERVED = 3
+
 
 @dataclass
 class OpEntry:
@@ -196,6 +202,7 @@ class OpEntry:
     flux_en: int = 0
     ro_en: int = 0
     acq_en: int = 0
+    cond_set: int = 0
     xy_phase: int = 0
     xy_start: int = 0
     xy_len: int = 0
@@ -220,6 +227,7 @@ class OpEntry:
         "flux_en": (2, 1),
         "ro_en": (3, 1),
         "acq_en": (4, 1),
+        "cond_set": (5, 2),
         "xy_phase": (16, 16),
         "xy_start": (32, 11),
         "xy_len": (48, 12),

@@ -1,4 +1,4 @@
-"""Device model: qubit states from drive area and noisy readout tones at the ADC port."""
+"""Device model: three-level qubit states from drive area and noisy readout tones at the ADC port."""
 
 import numpy as np
 from scipy import special
@@ -8,78 +8,163 @@ from . import dsp, reference
 NUM_QUBITS = 16
 TONES_PER_FEEDLINE = 8
 ADC_FULL_SCALE = (1 << (dsp.ADC_W - 1)) - 1
+# 1-2 transition against the 0-1 one, as a 32-bit phase step per sample: -200 MHz at 1.44 GS/s
+ANHARMONICITY = -596_523_236
 
 
-def drive_area(envelope, start, length, flat, gain, frame=0):
+def drive_area(envelope, start, length, flat, gain, frame=0, turn=0, first=0):
     """Drive area of one pulse in full-scale samples, as seen in the qubit's rotating frame.
 
     The carrier (accumulator and k f) is the qubit's own precession, so only
     the envelope, the effective amplitude and the frame set the area. The
-    result is complex: its angle is the rotation axis in the XY plane.
+    result is complex: its angle is the rotation axis in the XY plane. With
+    turn, a signed 32-bit phase step per sample such as the anharmonicity,
+    the area is taken in a frame that turns that much faster, which is the
+    area the 1-2 transition sees. first is the pulse's first sample in that
+    frame's time, so pulses at different times keep one axis.
     """
     total = 0j
-    for n in range(length + flat):
-        v_i, v_q = envelope[(start + dsp.envelope_offset(n, length, flat)) % dsp.ENV_SAMPLES]
-        total += complex(v_i, v_q)
-    turn = np.exp(2j * np.pi * (frame & dsp.MASK16) / 2.0**16)
-    return total * gain / 2.0**16 / 2.0**15 * turn
+    if turn == 0:
+        for n in range(length + flat):
+            v_i, v_q = envelope[(start + dsp.envelope_offset(n, length, flat)) % dsp.ENV_SAMPLES]
+            total += complex(v_i, v_q)
+    else:
+        step = dsp.signed(turn, 32) / 2.0**32
+        for n in range(length + flat):
+            v_i, v_q = envelope[(start + dsp.envelope_offset(n, length, flat)) % dsp.ENV_SAMPLES]
+            total += complex(v_i, v_q) * np.exp(-2j * np.pi * step * (first + n))
+    turn_frame = np.exp(2j * np.pi * (frame & dsp.MASK16) / 2.0**16)
+    return total * gain / 2.0**16 / 2.0**15 * turn_frame
+
+
+def turning_envelope(amplitudes, turn, first=0):
+    """Integer envelope samples A(n) e^(j 2 pi turn (first + n) / 2^32), rounded to the nearest.
+
+    Played on the qubit's own tone, such an envelope drives the 1-2
+    transition when turn is the qubit's anharmonicity.
+    """
+    step = dsp.signed(turn, 32) / 2.0**32
+    samples = []
+    for n, a in enumerate(amplitudes):
+        v = complex(a) * np.exp(2j * np.pi * step * (first + n))
+        samples.append((int(np.floor(v.real + 0.5)), int(np.floor(v.imag + 0.5))))
+    return samples
+
+
+def third_response(mu0, mu1):
+    """A state-2 readout point that makes an equilateral triangle with the other two."""
+    return (mu0 + mu1) / 2 + 1j * (mu1 - mu0) * np.sqrt(3.0) / 2
 
 
 class Device:
-    """Sixteen qubits as Bloch vectors plus two multiplexed feedlines.
+    """Sixteen three-level transmons plus two multiplexed feedlines.
 
-    A pulse rotates its qubit about the axis given by the angle of its drive
-    area, by pi times |area| / pi_area. X180, a pulse of area pi_area on the
-    real axis, turns |0> into |1> and back. Any other area leaves a Bloch
-    vector between the poles, and a measurement gives |1> with probability
-    (1 - z) / 2 and collapses the vector onto the pole it reports. With
-    deterministic set, the nearest pole is reported instead (ground on a tie).
+    Each qubit is a state vector over |0>, |1> and |2>. A drive of the 0-1
+    transition turns the (|0>, |1>) pair as a Bloch vector is turned: about
+    the axis given by the angle of the drive area, by pi times |area| /
+    pi_area. X180, a pulse of area pi_area on the real axis, turns |0> into
+    |1> and back, and leaves |2> alone. A drive of the 1-2 transition does
+    the same to the (|1>, |2>) pair with pi_area_12, which defaults to
+    pi_area / sqrt(2) because the transmon's 1-2 matrix element is sqrt(2)
+    times its 0-1 one. A measurement gives state k with probability |a_k|^2
+    and collapses onto it. With deterministic set, the most likely state is
+    reported instead, the lower one on a tie.
+
+    leakage is the probability, per qubit or for all, that a 0-1 pi pulse
+    leaves the qubit in |2>. A drive by angle theta leaks with probability
+    leakage times min(1, |theta| / pi), so a pulse handed over in pieces
+    leaks about as often as one handed over whole. The leak draws come from
+    a generator of their own (leak_seed), and none is drawn while leakage is
+    zero, so with no leakage and no 1-2 drive the qubits and every random
+    draw are those of the two-level model.
     """
 
     def __init__(self, seed=1, pi_area=None, response=None, noise_sigma=40.0,
-                 deterministic=False):
+                 deterministic=False, pi_area_12=None, anharmonicity=None, leakage=0.0,
+                 leak_seed=None):
         self.rng = np.random.default_rng(seed)
+        self.leak_rng = np.random.default_rng(leak_seed if leak_seed is not None else seed + 1000)
         self.pi_area = list(pi_area) if pi_area is not None else [64.0] * NUM_QUBITS
-        self.response = response or [(complex(300, 0), complex(-300, 0))] * NUM_QUBITS
+        self.pi_area_12 = (list(pi_area_12) if pi_area_12 is not None
+                           else [a / np.sqrt(2.0) for a in self.pi_area])
+        self.anharmonicity = (list(anharmonicity) if anharmonicity is not None
+                              else [ANHARMONICITY] * NUM_QUBITS)
+        self.leakage = list(leakage) if np.ndim(leakage) else [float(leakage)] * NUM_QUBITS
+        points = response or [(complex(300, 0), complex(-300, 0))] * NUM_QUBITS
+        self.response = [tuple(p) if len(p) == 3 else (p[0], p[1], third_response(p[0], p[1]))
+                         for p in points]
         self.noise_sigma = noise_sigma
         self.deterministic = deterministic
-        self.bloch = np.tile(np.array([0.0, 0.0, 1.0]), (NUM_QUBITS, 1))
+        self.amplitude = np.zeros((NUM_QUBITS, 3), dtype=complex)
+        self.amplitude[:, 0] = 1.0
+
+    @property
+    def bloch(self):
+        """Bloch vectors of the (|0>, |1>) pairs."""
+        a0 = self.amplitude[:, 0]
+        a1 = self.amplitude[:, 1]
+        overlap = np.conj(a0) * a1
+        return np.stack([2 * overlap.real, 2 * overlap.imag, np.abs(a0) ** 2 - np.abs(a1) ** 2], axis=1)
 
     def set_state(self, qubit, excited):
-        self.bloch[qubit] = [0.0, 0.0, -1.0 if excited else 1.0]
+        """Put a qubit in a basis state: 0, 1 (True) or 2."""
+        self.amplitude[qubit] = 0.0
+        self.amplitude[qubit, int(excited)] = 1.0
+
+    def populations(self, qubit):
+        return np.abs(self.amplitude[qubit]) ** 2
 
     def state(self, qubit):
-        """Basis state if the qubit sits on a pole, otherwise None."""
-        z = self.bloch[qubit][2]
-        if np.isclose(z, 1.0):
-            return 0
-        if np.isclose(z, -1.0):
-            return 1
+        """Basis state if the qubit sits on one level, otherwise None."""
+        for level, population in enumerate(self.populations(qubit)):
+            if np.isclose(population, 1.0):
+                return level
         return None
 
-    def drive(self, qubit, area):
-        angle = np.pi * abs(area) / self.pi_area[qubit]
+    def drive(self, qubit, area, transition=0):
+        """Turn a qubit by a drive area on the 0-1 (transition 0) or the 1-2 (transition 1) transition."""
+        pi_area = self.pi_area if transition == 0 else self.pi_area_12
+        angle = np.pi * abs(area) / pi_area[qubit]
         if angle == 0.0:
             return
-        axis_angle = np.angle(area)
-        axis = np.array([np.cos(axis_angle), np.sin(axis_angle), 0.0])
-        v = self.bloch[qubit]
-        rotated = (v * np.cos(angle) + np.cross(axis, v) * np.sin(angle)
-                   + axis * np.dot(axis, v) * (1 - np.cos(angle)))
-        self.bloch[qubit] = rotated
+        axis = np.angle(area)
+        c = np.cos(angle / 2)
+        s = np.sin(angle / 2)
+        low, high = self.amplitude[qubit, transition], self.amplitude[qubit, transition + 1]
+        self.amplitude[qubit, transition] = c * low - 1j * np.exp(-1j * axis) * s * high
+        self.amplitude[qubit, transition + 1] = -1j * np.exp(1j * axis) * s * low + c * high
+        if transition == 0 and self.leakage[qubit] > 0.0:
+            if self.leak_rng.random() < self.leakage[qubit] * min(1.0, angle / np.pi):
+                self.set_state(qubit, 2)
+
+    def drive_pulse(self, qubit, area, area_12):
+        """Drive with one pulse whose areas at the two transitions are given.
+
+        The pulse turns only the transition on which it is the larger share
+        of a pi pulse, as a selective pulse would, so the small off-resonant
+        area of a 0-1 pulse never reaches |2>. Returns the transition driven.
+        """
+        transition = int(abs(area_12) / self.pi_area_12[qubit] > abs(area) / self.pi_area[qubit])
+        self.drive(qubit, area_12 if transition else area, transition)
+        return transition
 
     def measure(self, qubit):
-        z = self.bloch[qubit][2]
-        p_excited = (1.0 - z) / 2.0
+        p0, p1, p2 = self.populations(qubit)
         if self.deterministic:
-            excited = p_excited > 0.5 and not np.isclose(p_excited, 0.5)
+            if p2 == 0.0:
+                outcome = int(p1 > 0.5 and not np.isclose(p1, 0.5))
+            else:
+                best = max(p0, p1, p2)
+                outcome = next(level for level, p in enumerate((p0, p1, p2)) if np.isclose(p, best))
         else:
-            excited = self.rng.random() < p_excited
-        self.set_state(qubit, excited)
-        return int(excited)
+            draw = self.rng.random()
+            outcome = 1 if draw < p1 else 2 if draw < p1 + p2 else 0
+        self.set_state(qubit, outcome)
+        return outcome
 
     def tone_response(self, qubit, excited):
-        return self.response[qubit][1 if excited else 0]
+        """Readout point of a qubit's tone in state 0, 1 (True) or 2."""
+        return self.response[qubit][int(excited)]
 
     def feedline_adc(self, line, phases, drive, states):
         """Noisy 12-bit ADC samples of one feedline.
@@ -87,8 +172,8 @@ class Device:
         phases is an array (tones, samples) of 32-bit readout-drive phases
         (accumulator plus k f, no frame), drive an array of the same shape
         that is 1 where the tone's readout drive is on and 0 elsewhere, and
-        states the basis state of each tone's qubit. Returns an integer array
-        (samples, 2) of I and Q.
+        states the basis state (0, 1 or 2) of each tone's qubit. Returns an
+        integer array (samples, 2) of I and Q.
         """
         phases = np.asarray(phases, dtype=np.float64)
         drive = np.asarray(drive, dtype=np.float64)
@@ -134,7 +219,7 @@ class ReadoutExperiment:
         self.rot_cos = []
         self.rot_sin = []
         for q in range(NUM_QUBITS):
-            mu0, mu1 = dev.response[q]
+            mu0, mu1 = dev.response[q][:2]
             angle = -np.angle(mu1 - mu0)
             self.rot_cos.append(int(round(32767 * np.cos(angle))))
             self.rot_sin.append(int(round(32767 * np.sin(angle))))

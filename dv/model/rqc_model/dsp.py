@@ -403,6 +403,55 @@ def discriminate(acc_i, acc_q, rot_cos, rot_sin, threshold):
     return r, int(r > signed(threshold, 32))
 
 
+# Three-state discrimination
+
+DISC_SHIFT = 15
+
+
+def line_value(acc_i, acc_q, rot_cos, rot_sin, threshold):
+    """E = ((I cos - Q sin) >>> 15) - thr of one line, from the register fields as stored."""
+    product = signed(acc_i, ACC_W) * signed(rot_cos, 16) - signed(acc_q, ACC_W) * signed(rot_sin, 16)
+    return (product >> DISC_SHIFT) - signed(threshold, 32)
+
+
+def classify(acc_i, acc_q, line1, line2=(0, 0, 0), three_state=False):
+    """Return (state, E1, E2, E3) of one window; each line is (cos, sin, thr).
+
+    Python integers carry every product and sum in full width, so the two
+    shifts are the only steps that drop bits. E3 is the sum of the lines
+    after each line's own shift. In two-state mode the second line is left
+    out and E2 and E3 read zero.
+    """
+    e1 = line_value(acc_i, acc_q, *line1)
+    if not three_state:
+        return int(e1 > 0), e1, 0, 0
+    e2 = line_value(acc_i, acc_q, *line2)
+    e3 = e1 + e2
+    if e1 > 0 and e2 <= 0:
+        state = 1
+    elif e2 > 0 and e3 > 0:
+        state = 2
+    else:
+        state = 0
+    return state, e1, e2, e3
+
+
+def classify_array(acc_i, acc_q, line1, line2=(0, 0, 0), three_state=False):
+    """Vectorized classify() over arrays of accumulators; returns the state array.
+
+    The 48-bit products and 35-bit line values fit 64-bit integers, and
+    NumPy's right shift of a signed integer floors as the arithmetic shift does.
+    """
+    acc_i = np.asarray(acc_i, dtype=np.int64)
+    acc_q = np.asarray(acc_q, dtype=np.int64)
+    e1, e2 = (((acc_i * signed(rot_cos, 16) - acc_q * signed(rot_sin, 16)) >> DISC_SHIFT) - signed(threshold, 32)
+              for rot_cos, rot_sin, threshold in (line1, line2))
+    if not three_state:
+        return (e1 > 0).astype(np.int64)
+    e3 = e1 + e2
+    return np.where((e1 > 0) & (e2 <= 0), 1, np.where((e2 > 0) & (e3 > 0), 2, 0)).astype(np.int64)
+
+
 @dataclass
 class WindowEvent:
     """One tone's window as presented by the timeline.
@@ -451,6 +500,11 @@ class Result:
     shot: int = 0
     record: bool = False
     record_gap: bool = False
+    state: int = 0
+
+    @property
+    def leaked(self):
+        return int(self.state == 2)
 
 
 def record_fields(windows, tones=8):
@@ -503,14 +557,21 @@ class Feedline:
     W + 9. A muted window takes no samples and reports in the latest of its
     own W + 9 (W from its queued time), the second cycle after it is
     presented, and the cycle after the previous window of its tone reports.
+    A tone whose three_state flag is set classifies with both of its lines
+    (classify), and a muted window reports state 0 in either mode.
     """
 
-    def __init__(self, tones=8, weights=None, rot_cos=None, rot_sin=None, threshold=None):
+    def __init__(self, tones=8, weights=None, rot_cos=None, rot_sin=None, threshold=None,
+                 three_state=None, rot2_cos=None, rot2_sin=None, threshold2=None):
         self.tones = tones
         self.weights = weights or [[(0, 0)] * WEIGHT_SAMPLES for _ in range(tones)]
         self.rot_cos = list(rot_cos) if rot_cos is not None else [0] * tones
         self.rot_sin = list(rot_sin) if rot_sin is not None else [0] * tones
         self.threshold = list(threshold) if threshold is not None else [0] * tones
+        self.three_state = [bool(m) for m in three_state] if three_state is not None else [False] * tones
+        self.rot2_cos = list(rot2_cos) if rot2_cos is not None else [0] * tones
+        self.rot2_sin = list(rot2_sin) if rot2_sin is not None else [0] * tones
+        self.threshold2 = list(threshold2) if threshold2 is not None else [0] * tones
         self.reset()
 
     def reset(self):
@@ -607,11 +668,15 @@ class Feedline:
 
     def _finish(self, tone, window):
         event = window.event
-        r, bit = discriminate(window.acc_i, window.acc_q, self.rot_cos[tone],
-                              self.rot_sin[tone], self.threshold[tone])
-        return Result(tone, bit, False, False, window.acc_i, window.acc_q, window.time,
+        r, _ = discriminate(window.acc_i, window.acc_q, self.rot_cos[tone],
+                            self.rot_sin[tone], self.threshold[tone])
+        state, _, _, _ = classify(window.acc_i, window.acc_q,
+                                  (self.rot_cos[tone], self.rot_sin[tone], self.threshold[tone]),
+                                  (self.rot2_cos[tone], self.rot2_sin[tone], self.threshold2[tone]),
+                                  self.three_state[tone])
+        return Result(tone, int(state == 1), False, False, window.acc_i, window.acc_q, window.time,
                       event.first, event.mask, event.credit, r, event.shot, window.record,
-                      window.record_gap)
+                      window.record_gap, state)
 
     @property
     def busy(self):

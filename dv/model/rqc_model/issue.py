@@ -32,6 +32,7 @@ ENTRY_FIELDS = {
     "cond_pol": (67, 1),
     "cond_qubit": (63, 4),
     "cond_seq": (55, 8),
+    "cond_set": (51, 2),
 }
 PULSE_FIELDS = {"start": (0, 11), "length": (11, 12), "amp": (23, 16), "flat": (39, 12)}
 PHASE_FIELDS = {"phase": (0, 16)}
@@ -92,6 +93,7 @@ class QueueEvent:
     cond_pol: int = 0
     cond_qubit: int = 0
     cond_seq: int = 0
+    cond_set: int = 0
     start: int = 0
     length: int = 0
     amp: int = 0
@@ -132,12 +134,15 @@ class QueueEvent:
             setattr(event, name, (value >> low) & ((1 << width) - 1))
         return event
 
-    def care_mask(self):
+    def care_mask(self, state_set=False):
         """Entry bits that the specification defines for this event.
 
         Condition fields of an unconditional event, the qubit of an own-qubit
         condition, the tone mask of a shot marker and payload bits outside the
         type's fields are free, so a unit test compares under this mask.
+        The state set is compared only with ``state_set``, and then in every
+        event: issue copies COND_SET into each pulse and phase update of the
+        operation, conditional or not, and writes zero in windows and markers.
         """
         mask = TIME_MASK << ENTRY_TIME[0]
         names = ["type", "cond_en"]
@@ -147,6 +152,8 @@ class QueueEvent:
             names += ["cond_own", "cond_pol", "cond_seq"]
             if not self.cond_own:
                 names.append("cond_qubit")
+        if state_set:
+            names.append("cond_set")
         for name in names:
             low, width = ENTRY_FIELDS[name]
             mask |= ((1 << width) - 1) << low
@@ -154,16 +161,18 @@ class QueueEvent:
             mask |= ((1 << width) - 1) << low
         return mask
 
-    def matches(self, value):
+    def matches(self, value, state_set=False):
         """True when a 128-bit entry equals this event on every defined bit."""
-        mask = self.care_mask()
+        mask = self.care_mask(state_set)
         return (int(value) & mask) == (self.encode() & mask)
 
     def __repr__(self):
         text = f"{EV_NAMES[self.type]}(lane {self.lane}, t={self.time}, tones=0x{self.tones:x}"
         if self.cond_en:
             target = "own" if self.cond_own else f"q{self.cond_qubit}"
-            text += f", if {target}=={self.cond_pol} seq {self.cond_seq}"
+            text += f", if {target}=={self.cond_pol} seq {self.cond_seq} set {self.cond_set}"
+        elif self.cond_set:
+            text += f", set {self.cond_set}"
         if self.type == EV_PULSE:
             text += f", start={self.start}, len={self.length}, amp=0x{self.amp:x}, flat={self.flat}"
         elif self.type == EV_PHASE:
@@ -333,7 +342,7 @@ class Issue:
                 tones = (mask >> (4 * line)) & 0xF
                 if tones:
                     groups[LANE_XY0 + line] = self._split(LANE_XY0 + line, tones, cond)
-            phase = {lane: {"phase": entry.xy_phase} for lane in groups}
+            phase = {lane: {"phase": entry.xy_phase, "cond_set": entry.cond_set} for lane in groups}
             for events in _interleave_fields(groups, time, phase, EV_PHASE):
                 steps.append(self._new_step(index, events))
 
@@ -345,19 +354,19 @@ class Issue:
                 if tones:
                     lane = LANE_XY0 + line
                     groups[lane] = self._split(lane, tones, cond)
-                    fields[lane] = _pulse(entry.xy_start, entry.xy_len, entry.xy_amp, entry.xy_flat)
+                    fields[lane] = _pulse(entry.xy_start, entry.xy_len, entry.xy_amp, entry.xy_flat, entry.cond_set)
         if entry.flux_en:
             for qubit in mask_bits(mask):
                 lane = LANE_FLUX0 + qubit
                 groups[lane] = self._split(lane, 1, cond)
-                fields[lane] = _pulse(entry.flux_start, entry.flux_len, entry.flux_amp, entry.flux_flat)
+                fields[lane] = _pulse(entry.flux_start, entry.flux_len, entry.flux_amp, entry.flux_flat, entry.cond_set)
         if entry.ro_en:
             for line in range(2):
                 tones = (mask >> (8 * line)) & 0xFF
                 if tones:
                     lane = LANE_RO0 + line
                     groups[lane] = self._split(lane, tones, cond)
-                    fields[lane] = _pulse(entry.ro_start, entry.ro_len, entry.ro_amp, entry.ro_flat)
+                    fields[lane] = _pulse(entry.ro_start, entry.ro_len, entry.ro_amp, entry.ro_flat, entry.cond_set)
         pulse_steps = _interleave_fields(groups, time, fields)
 
         windows = []
@@ -417,8 +426,8 @@ class Issue:
         return [(group, {"cond_en": 1, "cond_own": 1, "cond_pol": cond["pol"], "cond_seq": seq}) for seq, group in groups]
 
 
-def _pulse(start, length, amp, flat):
-    return {"start": start, "length": length, "amp": amp, "flat": flat}
+def _pulse(start, length, amp, flat, state_set):
+    return {"start": start, "length": length, "amp": amp, "flat": flat, "cond_set": state_set}
 
 
 def _interleave_fields(groups, time, fields, kind=EV_PULSE):

@@ -1,4 +1,4 @@
-"""Shot statistics of the results unit: shot bits, excited counts, histogram, IQ sums and snapshots.
+"""Shot statistics of the results unit: shot states, excited and leaked counts, histogram, IQ sums and snapshots.
 
 The model is stepped once a cycle with that cycle's window reports and markers.
 Every report names the feedline shot it belongs to in line order, so the cycle
@@ -15,6 +15,9 @@ TONES = 8
 LINES = 2
 HIST_BINS = 1024
 HIST_QUBITS = 10
+TERNARY_QUBITS = 6
+TERNARY_BINS = 3 ** TERNARY_QUBITS
+HIST_TERNARY_BIT = 48
 LAG_DEPTH = 16
 SWEEP_CYCLES = 512
 COUNT_MASK = (1 << 32) - 1
@@ -29,11 +32,39 @@ def hist_bin(bits, select, count):
     return number
 
 
-def hist_cfg_word(select, count):
-    word = count << 40
+def hist_bin_ternary(states, select, count):
+    """Ternary bin of a shot's 16 states: the sum of state(select[k]) 3^k, COUNT above 6 acting as 6."""
+    number = 0
+    for k in range(min(count, TERNARY_QUBITS)):
+        number += states[select[k]] * 3 ** k
+    return number
+
+
+def shot_bits(states):
+    """Shot bits of 16 states: a bit is set for state 1 only."""
+    return sum(1 << qubit for qubit, state in enumerate(states) if state == 1)
+
+
+def hist_cfg_word(select, count, ternary=False):
+    word = count << 40 | int(ternary) << HIST_TERNARY_BIT
     for k, qubit in enumerate(select):
         word |= (qubit & 0xF) << (4 * k)
     return word
+
+
+@dataclass(frozen=True)
+class HistConfig:
+    """HIST_CFG as one shot takes it, from shot ``first`` on."""
+
+    first: int
+    select: tuple
+    count: int
+    ternary: bool = False
+
+    def bin(self, states):
+        if self.ternary:
+            return hist_bin_ternary(states, self.select, self.count)
+        return hist_bin(shot_bits(states), self.select, self.count)
 
 
 @dataclass
@@ -52,6 +83,13 @@ class Report:
     i: int = 0
     q: int = 0
     shot: int = None
+    leaked: int = 0
+
+    @property
+    def state(self):
+        if self.bit and self.leaked:
+            raise ValueError("a report is state 1 or state 2, never both")
+        return 2 if self.leaked else int(self.bit)
 
 
 @dataclass
@@ -60,6 +98,7 @@ class Snapshot:
     counted: int = 0
     lost: int = 0
     excited: list = field(default_factory=lambda: [0] * QUBITS)
+    leaked: list = field(default_factory=lambda: [0] * QUBITS)
     bins: dict = field(default_factory=dict)
     sum_i: list = field(default_factory=lambda: [0] * QUBITS)
     sum_q: list = field(default_factory=lambda: [0] * QUBITS)
@@ -87,12 +126,11 @@ class Stats:
     def reset(self):
         """rst_n."""
         self.cycle = 0
-        self.select = [0] * HIST_QUBITS
-        self.count = 0
+        self.configs = [HistConfig(0, (0,) * HIST_QUBITS, 0)]
         self.line_count = [0] * LINES
-        self.line_bits = [{} for _ in range(LINES)]
+        self.line_states = [{} for _ in range(LINES)]
         self.open_reported = [False] * LINES
-        self.closed = []  # (bits, bin) per closed shot, by shot number
+        self.shot_states = []  # the 16 states of every closed shot, by shot number
         self.lost_on = [set() for _ in range(LINES)]
         self.window_log = []  # (cycle, qubit, shot, i, q) of every summed window
         self.history_cycles = []
@@ -100,17 +138,47 @@ class Stats:
         self.last_end = 0
         self._record(False)
 
-    def configure(self, select, count):
-        self.select = list(select) + [0] * (HIST_QUBITS - len(select))
-        self.count = count
+    def configure(self, select, count, ternary=False, first_shot=None):
+        """HIST_CFG for the shots from ``first_shot`` on, by default those that have not closed yet.
+
+        The block takes the setting once per shot, when the shot starts to
+        be counted, so a test that writes HIST_CFG while shots close can
+        place the switch at each shot the write may meet.
+        """
+        first = len(self.shot_states) if first_shot is None else first_shot
+        select = tuple(list(select) + [0] * (HIST_QUBITS - len(select)))
+        self.configs = [config for config in self.configs if config.first < first]
+        self.configs.append(HistConfig(first, select, count, bool(ternary)))
+
+    def config_of(self, shot):
+        return [config for config in self.configs if config.first <= shot][-1]
+
+    @property
+    def select(self):
+        return list(self.configs[-1].select)
+
+    @property
+    def count(self):
+        return self.configs[-1].count
+
+    def shot_bin(self, shot):
+        return self.config_of(shot).bin(self.shot_states[shot])
+
+    @property
+    def closed(self):
+        """(shot bits, bin) of every closed shot, by shot number."""
+        return [(shot_bits(states), self.shot_bin(shot)) for shot, states in enumerate(self.shot_states)]
 
     @property
     def shot_count(self):
         return min(self.line_count)
 
+    def open_states(self, line):
+        return self.line_states[line].get(self.line_count[line], (0,) * TONES)
+
     @property
     def open_bits(self):
-        return [self.line_bits[line].get(self.line_count[line], 0) for line in range(LINES)]
+        return [shot_bits(self.open_states(line)) for line in range(LINES)]
 
     @property
     def lost(self):
@@ -152,10 +220,11 @@ class Stats:
         for qubit, report in reports.items():
             line, tone = divmod(qubit, TONES)
             shot = self.line_count[line] if report.shot is None else report.shot
-            if shot < len(self.closed):
+            if shot < len(self.shot_states):
                 raise AssertionError(f"qubit {qubit} reports for shot {shot}, which is already counted")
-            bits = self.line_bits[line].get(shot, 0)
-            self.line_bits[line][shot] = bits & ~(1 << tone) | report.bit << tone
+            states = list(self.line_states[line].get(shot, (0,) * TONES))
+            states[tone] = report.state
+            self.line_states[line][shot] = tuple(states)
             if not report.late and not report.gap:
                 self.window_log.append((self.cycle, qubit, shot, report.i, report.q))
         for line in markers:
@@ -163,14 +232,13 @@ class Stats:
             if self._loses(line):
                 self.lost_on[line].add(shot)
             self.line_count[line] += 1
-        while len(self.closed) < self.shot_count:
-            shot = len(self.closed)
-            bits = self.line_bits[0].pop(shot, 0) | self.line_bits[1].pop(shot, 0) << TONES
-            self.closed.append((bits, hist_bin(bits, self.select, self.count)))
+        while len(self.shot_states) < self.shot_count:
+            shot = len(self.shot_states)
+            self.shot_states.append(sum((self.line_states[line].pop(shot, (0,) * TONES) for line in range(LINES)), ()))
 
         # a window of a shot still open on its feedline has reported
         for line in range(LINES):
-            self.open_reported[line] = any(shot >= self.line_count[line] for shot in self.line_bits[line])
+            self.open_reported[line] = any(shot >= self.line_count[line] for shot in self.line_states[line])
         self._record(drained)
         self.cycle += 1
 
@@ -183,8 +251,8 @@ class Stats:
         kept = self.shot_count
         self.window_log = [entry for entry in self.window_log if entry[2] < kept]
         for line in range(LINES):
-            for shot in [s for s in self.line_bits[line] if s >= kept]:
-                del self.line_bits[line][shot]
+            for shot in [s for s in self.line_states[line] if s >= kept]:
+                del self.line_states[line][shot]
             self.line_count[line] = kept
             self.open_reported[line] = False
             self.lost_on[line] = {shot for shot in self.lost_on[line] if shot < kept}
@@ -217,6 +285,15 @@ class Stats:
         before = self.state_at(request_cycle - 1).counts if request_cycle else (0,) * LINES
         return end >= max(before)
 
+    def histogram(self, first, end):
+        """{bin: count} of the counted shots from ``first`` to ``end - 1``, each under its own HIST_CFG."""
+        bins = {}
+        for shot in range(first, end):
+            if shot not in self.lost:
+                number = self.shot_bin(shot)
+                bins[number] = bins.get(number, 0) + 1
+        return bins
+
     def snapshot(self, request_cycle, end, discard=False):
         """Expected snapshot for a request made in request_cycle that reported END = end.
 
@@ -224,15 +301,15 @@ class Stats:
         counts in LOST alone, so its windows are left out of the IQ sums.
         """
         expected = Snapshot(end & COUNT_MASK)
+        expected.bins = self.histogram(self.last_end, end)
         for shot in range(self.last_end, end):
             if shot in self.lost:
                 expected.lost += 1
                 continue
-            bits, number = self.closed[shot]
             expected.counted += 1
-            expected.bins[number] = expected.bins.get(number, 0) + 1
-            for qubit in range(QUBITS):
-                expected.excited[qubit] += bits >> qubit & 1
+            for qubit, state in enumerate(self.shot_states[shot]):
+                expected.excited[qubit] += state == 1
+                expected.leaked[qubit] += state == 2
         lost = self.lost
         counted = [entry for entry in self.window_log
                    if self.last_end <= entry[2] < end and entry[2] not in lost]

@@ -32,6 +32,17 @@ QUEUE_DEPTH = 32
 ARM_DEPTH = 8
 MIN_WINDOW = 32
 DELAY_MAX = (1 << 11) - 1
+# States of each COND_SET value; the reserved value 3 gives the set of 0
+STATE_SETS = {0: frozenset({1}), 1: frozenset({2}), 2: frozenset({1, 2}), 3: frozenset({1})}
+
+
+def register_state(register):
+    """The state a result register holds: bit 3 is state 2, bit 0 state 1."""
+    return (register >> 3 & 1) << 1 | register & 1
+
+
+def in_state_set(register, state_set):
+    return register_state(register) in STATE_SETS[state_set & 3]
 
 
 @dataclass
@@ -271,7 +282,7 @@ class Timeline:
             register = results[qubit]
             if (register >> 8) & 0xFF != event.cond_seq:
                 unresolved.append(qubit)
-            elif register & 1 == event.cond_pol:
+            elif in_state_set(register, event.cond_set) == bool(event.cond_pol):
                 passing |= 1 << tone
         if unresolved:
             self.unresolved_count[lane] += 1

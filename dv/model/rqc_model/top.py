@@ -43,6 +43,9 @@ COMMIT_WRITE_START = 1
 INFO_TIMELINE = {"UNRESOLVED": 0, "REPLACED": 1, "WINDOW_GAP": 2}
 INFO_TONE_CUT = 2
 INFO_FLUX_CUT = 3
+# Calibration offsets of the three-state registers
+DISC_MODE = 0x610
+DISC2 = 0x680
 
 
 @dataclass
@@ -56,6 +59,10 @@ class Calibration:
     disc_cos: list = field(default_factory=lambda: [0] * NUM_QUBITS)
     disc_sin: list = field(default_factory=lambda: [0] * NUM_QUBITS)
     disc_thr: list = field(default_factory=lambda: [0] * NUM_QUBITS)
+    disc_mode: list = field(default_factory=lambda: [0] * NUM_QUBITS)
+    disc2_cos: list = field(default_factory=lambda: [0] * NUM_QUBITS)
+    disc2_sin: list = field(default_factory=lambda: [0] * NUM_QUBITS)
+    disc2_thr: list = field(default_factory=lambda: [0] * NUM_QUBITS)
     filter_enable: list = field(default_factory=lambda: [0] * FLUX_CHANNELS)
     filter_taps: list = field(default_factory=lambda: [[0] * flux_bus.TAPS for _ in range(FLUX_CHANNELS)])
     filter_sections: list = field(default_factory=lambda: [[(0, 0)] * flux_bus.SECTIONS for _ in range(FLUX_CHANNELS)])
@@ -74,8 +81,22 @@ class Calibration:
         words = flux_bus.setting_words(*self.filter_setting(channel))
         return {base + offset: value for offset, value in words.items()}
 
+    def three_state_words(self):
+        """{offset in the calibration window: 64-bit value} of DISC_MODE and every DISC2."""
+        words = {DISC_MODE: sum((mode & 1) << qubit for qubit, mode in enumerate(self.disc_mode))}
+        for qubit in range(NUM_QUBITS):
+            words[DISC2 + 8 * qubit] = (
+                (self.disc2_cos[qubit] & MASK16)
+                | (self.disc2_sin[qubit] & MASK16) << 16
+                | (self.disc2_thr[qubit] & 0xFFFFFFFF) << 32
+            )
+        return words
+
     def register_words(self):
-        """{offset in the calibration window: 64-bit value}."""
+        """{offset in the calibration window: 64-bit value} of the contiguous words from TONE[0] to DISC[15].
+
+        DISC_MODE and DISC2 are apart from them, in ``three_state_words``.
+        """
         words = {}
         for tone in range(NUM_TONES):
             words[8 * tone] = (self.tone_freq[tone] & 0xFFFFFFFF) | (self.tone_amp[tone] & MASK16) << 32
@@ -121,6 +142,7 @@ class Record:
     gap: int
     line: int
     shot: int
+    leaked: int = 0
 
     def encode(self):
         return (
@@ -131,6 +153,7 @@ class Record:
             | self.late << 80
             | self.gap << 81
             | self.line << 82
+            | (self.leaked & 0xFF) << 88
             | (self.shot & 0x7FFFFFFF) << 96
             | 1 << 127
         )
@@ -146,6 +169,7 @@ class Record:
             gap=(value >> 81) & 1,
             line=(value >> 82) & 1,
             shot=(value >> 96) & 0x7FFFFFFF,
+            leaked=(value >> 88) & 0xFF,
         )
 
 
@@ -290,6 +314,10 @@ class TopModel:
                 calibration.disc_cos[8 * line : 8 * line + 8],
                 calibration.disc_sin[8 * line : 8 * line + 8],
                 calibration.disc_thr[8 * line : 8 * line + 8],
+                calibration.disc_mode[8 * line : 8 * line + 8],
+                calibration.disc2_cos[8 * line : 8 * line + 8],
+                calibration.disc2_sin[8 * line : 8 * line + 8],
+                calibration.disc2_thr[8 * line : 8 * line + 8],
             )
             for line in range(RO_LINES)
         ]
@@ -487,6 +515,10 @@ class TopModel:
             feedline.rot_cos = list(calibration.disc_cos[8 * line : 8 * line + 8])
             feedline.rot_sin = list(calibration.disc_sin[8 * line : 8 * line + 8])
             feedline.threshold = list(calibration.disc_thr[8 * line : 8 * line + 8])
+            feedline.three_state = [bool(mode) for mode in calibration.disc_mode[8 * line : 8 * line + 8]]
+            feedline.rot2_cos = list(calibration.disc2_cos[8 * line : 8 * line + 8])
+            feedline.rot2_sin = list(calibration.disc2_sin[8 * line : 8 * line + 8])
+            feedline.threshold2 = list(calibration.disc2_thr[8 * line : 8 * line + 8])
         self.table = table
         self.version = version
 
@@ -707,7 +739,7 @@ class TopModel:
             for tone, window in line_windows.items():
                 members = frozenset(other for other in line_windows if window.mask >> other & 1)
                 running = {other for other in members if not (line_windows[other].late or line_windows[other].gap)}
-                states.setdefault((members, window.time), {"running": running, "reported": set(), "bits": 0})
+                states.setdefault((members, window.time), {"running": running, "reported": set(), "bits": 0, "leaked": 0})
             for qubit, window in inputs.windows.items():
                 if window.line != line:
                     continue
@@ -775,14 +807,17 @@ class TopModel:
             window, shot, state = self.window_queue[qubit].popleft()
             states[result.tone] = state
             state["reported"].add(result.tone)
-            state["bits"] |= result.bit << result.tone
+            value = result_state(result)
+            state["bits"] |= int(value == 1) << result.tone
+            state["leaked"] |= int(value == 2) << result.tone
             if result.time != window.time:
                 raise AssertionError(f"model: qubit {qubit} reports the window at {result.time} before the one at {window.time}")
             result.event_time = window.time
             result.shot = shot
             self.completed[qubit] += 1
             sequence = self.completed[qubit] & 0xFF
-            self.registers[qubit] = result.bit | int(result.late) << 1 | int(result.gap) << 2 | sequence << 8
+            self.registers[qubit] = (int(value == 1) | int(result.late) << 1 | int(result.gap) << 2
+                                     | int(value == 2) << 3 | sequence << 8)
             self.register_history[qubit].add(self.registers[qubit])
         # The record holds the bit of every tone the window ran on, all of which have reported by now
         for result in results:
@@ -793,7 +828,14 @@ class TopModel:
                 raise AssertionError(f"model: the record of the window at {result.event_time} is built before "
                                      f"tones {sorted(state['running'] - state['reported'])} report")
             self.records.append(Record(result.event_time, self.version, result.mask, state["bits"], int(result.late),
-                                       int(result.record_gap), line, result.shot))
+                                       int(result.record_gap), line, result.shot, state["leaked"]))
+
+
+def result_state(result):
+    """State 0, 1 or 2 of a readout result."""
+    if result.state not in (0, 1, 2) or result.bit != int(result.state == 1):
+        raise AssertionError(f"model: result of tone {result.tone} with bit {result.bit} and state {result.state}")
+    return result.state
 
 
 def _envelope(envelopes, tone):

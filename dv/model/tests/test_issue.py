@@ -178,3 +178,56 @@ def test_mask_registers_and_core_reset():
 def test_opcode_table_needs_256_entries():
     with pytest.raises(ValueError):
         Issue([0] * 10)
+
+
+def test_state_set_layout_follows_the_shared_include():
+    table = defines()
+    high, low = (int(part) for part in table["RQC_EV_COND_SET"].split(":"))
+    assert (low, high - low + 1) == (51, 2)
+    event = QueueEvent(lane=0, time=0, type=EV_PULSE)
+    base = event.encode()
+    event.cond_set = 3
+    assert event.encode() ^ base == 3 << low
+    values = {name: int(table[name].split("'d")[-1]) for name in ("RQC_OP_COND_SET_1", "RQC_OP_COND_SET_2", "RQC_OP_COND_SET_12")}
+    assert values == {"RQC_OP_COND_SET_1": asm.COND_SET_1, "RQC_OP_COND_SET_2": asm.COND_SET_2,
+                      "RQC_OP_COND_SET_12": asm.COND_SET_12}
+    assert OpEntry(cond_set=2).encode() == 2 << 5
+
+
+@pytest.mark.parametrize("state_set", range(4))
+def test_state_set_goes_into_every_pulse_and_phase_update(state_set):
+    entries = table()
+    entries[OPCODES["XZ"]] = OpEntry(xy_pulse_en=1, xy_phase_en=1, xy_phase=0x8000, xy_len=16, xy_amp=0x1000,
+                                     flux_en=1, flux_len=8, flux_amp=3, ro_en=1, ro_len=40, acq_en=1, acq_len=63,
+                                     cond_set=state_set)
+    source = """
+        QBUNDLE 1, 0
+        MEAS 0x0201
+        QBUNDLE 1, 600
+        XZ 0x1233 if own
+        QBUNDLE 1, 600
+        XZ 0x1233 ifnot q9
+        QBUNDLE 1, 600
+        XZ 0x0101
+        QSHOT
+        HALT
+    """
+    _, result = isa.run_program(asm.assemble(source, OPCODES), fmr=isa.fixed_results({}))
+    issue = Issue(entries, cursor=1000)
+    issue.expand(result.fifo)
+    operations = sorted({event.op for event in issue.events() if event.type in (EV_PULSE, EV_PHASE)})
+    events = [event for event in issue.events() if event.op in operations[1:]]
+    # the own-qubit operation splits on lane 0, whose qubit 0 has its measurement
+    own = [event for event in events if event.cond_own and event.lane == 0 and event.type == EV_PULSE]
+    assert [event.tones for event in own] == [0b0001, 0b0010]
+    assert len({event.op for event in events}) == 3
+    for event in events:
+        expected = state_set if event.type in (EV_PULSE, EV_PHASE) else 0
+        assert event.cond_set == expected, event
+    assert all(event.cond_set == 0 for event in issue.events() if event.type in (EV_WINDOW, EV_MARKER))
+    assert [event for event in issue.events() if event.op == operations[0]][0].cond_set == 0
+    # the set is compared only when asked for
+    pulse = own[0]
+    assert pulse.matches(pulse.encode() ^ 1 << 51)
+    assert not pulse.matches(pulse.encode() ^ 1 << 51, state_set=True)
+    assert pulse.matches(pulse.encode(), state_set=True)

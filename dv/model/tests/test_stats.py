@@ -1,4 +1,16 @@
-from rqc_model.stats import LAG_DEPTH, Report, Stats, hist_bin, hist_cfg_word
+import pytest
+
+from rqc_model.stats import (
+    LAG_DEPTH,
+    TERNARY_BINS,
+    HistConfig,
+    Report,
+    Stats,
+    hist_bin,
+    hist_bin_ternary,
+    hist_cfg_word,
+)
+from test_asm import defines
 
 
 def test_bin_example_of_the_specification():
@@ -128,3 +140,76 @@ def test_core_reset_drops_every_shot_of_a_lead():
         assert (second.sum_i[1], second.sum_q[1], second.windows[1]) == (7, 8, 1)
         assert (second.sum_i[9], second.windows[9]) == (2, 1)
         assert (second.bin(0), second.bin(1)) == (1, 0)
+
+
+def states_of(pairs):
+    states = [0] * 16
+    for qubit, state in pairs.items():
+        states[qubit] = state
+    return states
+
+
+def test_ternary_bin_examples_of_the_specification():
+    select = [3, 9]
+    assert hist_bin_ternary(states_of({3: 2, 9: 1}), select, 2) == 5
+    assert hist_bin_ternary(states_of({3: 2, 9: 2}), select, 2) == 8
+    # a leaked qubit has shot bit 0 in binary mode
+    assert HistConfig(0, tuple(select) + (0,) * 8, 2).bin(states_of({3: 2, 9: 1})) == 2
+    assert hist_cfg_word(select, 2, ternary=True) == 1 << int(defines()["RQC_RES_HIST_TERNARY"]) | 2 << 40 | 9 << 4 | 3
+
+
+def test_ternary_count_above_six_acts_as_six():
+    select = list(range(10))
+    every = [2] * 16
+    for count in (6, 7, 10, 15):
+        assert hist_bin_ternary(every, select, count) == 728 == TERNARY_BINS - 1
+    assert hist_bin_ternary(states_of({9: 1}), select, 10) == 0
+    assert hist_bin_ternary(states_of({5: 1}), select, 10) == 243
+    assert TERNARY_BINS == int(defines()["RQC_HIST_TERNARY_BINS"])
+
+
+def test_report_is_one_state():
+    assert [Report().state, Report(bit=1).state, Report(leaked=1).state] == [0, 1, 2]
+    with pytest.raises(ValueError):
+        Report(bit=1, leaked=1).state
+
+
+def test_shot_states_take_the_last_window_of_each_tone():
+    # the example of the specification: state 1, then 0 with the marker, then 1 again
+    stats = Stats()
+    stats.step({2: Report(bit=1)})
+    stats.step({2: Report(bit=0)}, (0,))
+    stats.step({2: Report(bit=1)})
+    stats.step({}, (1,))
+    stats.step({}, (0, 1))
+    assert stats.shot_states[0][2] == 0 and stats.shot_states[1][2] == 1
+    stats = Stats()
+    stats.step({2: Report(bit=1)})
+    stats.step({2: Report(bit=0)}, (0,))
+    stats.step({2: Report(leaked=1)}, (1,))
+    stats.step({10: Report(leaked=1)}, (0, 1))
+    assert stats.shot_states[0][2] == 0 and stats.shot_states[1][2] == 2 and stats.shot_states[1][10] == 2
+
+
+def test_leaked_and_excited_counts_by_state():
+    stats = Stats()
+    stats.configure([0, 1, 8], 3, ternary=True)
+    stats.step({0: Report(leaked=1), 1: Report(bit=1), 8: Report(leaked=1)}, (0, 1))
+    stats.step({0: Report(bit=1), 9: Report(leaked=1)}, (0, 1))
+    stats.step({0: Report(leaked=1, late=1)}, (0, 1))
+    snapshot = stats.snapshot(stats.cycle, 3)
+    assert snapshot.leaked[:2] == [2, 0] and snapshot.excited[:2] == [1, 1]
+    assert (snapshot.leaked[8], snapshot.leaked[9]) == (1, 1)
+    assert snapshot.bins == {2 + 3 + 18: 1, 1: 1, 2: 1}
+
+
+def test_hist_cfg_switch_applies_whole_from_one_shot():
+    stats = Stats()
+    stats.configure([0, 1], 2)
+    for shot in range(6):
+        stats.step({0: Report(leaked=1), 1: Report(bit=1)}, (0, 1))
+    stats.configure([1, 0], 2, ternary=True, first_shot=4)
+    assert [number for _, number in stats.closed] == [2, 2, 2, 2, 7, 7]
+    assert stats.histogram(0, 6) == {2: 4, 7: 2}
+    stats.configure([0], 1, first_shot=1)
+    assert stats.histogram(0, 6) == {2: 1, 0: 5}

@@ -1,9 +1,13 @@
 from rqc_model.issue import EV_MARKER, EV_PHASE, EV_PULSE, EV_WINDOW, QueueEvent
-from rqc_model.timeline import ARM_DEPTH, Timeline
+from rqc_model.timeline import ARM_DEPTH, LaneInputs, Timeline
 
 
 def pulse(lane, time, tones=1, **fields):
     return QueueEvent(lane=lane, time=time, type=EV_PULSE, tones=tones, length=16, amp=0x100, **fields)
+
+
+def phase_update(lane, time, tones=1, **fields):
+    return QueueEvent(lane=lane, time=time, type=EV_PHASE, tones=tones, phase=0x4000, **fields)
 
 
 def run(writes, cycles, results=None, **options):
@@ -172,3 +176,61 @@ def test_queue_depth_is_checked():
     timeline.step(0, [0] * 16)
     timeline.step(1, [0] * 16)
     assert timeline.depth_overflows == [(0, 0, 33), (1, 0, 33)]
+
+
+# State of a result register: bit 0 is state 1 and bit 3 state 2
+STATE_REGISTER = {0: 0x0100, 1: 0x0101, 2: 0x0108}
+# Whether each COND_SET value takes each state, from the opcode table entry's
+# field description: {1}, {2}, {1, 2}, and the reserved value as {1}
+TAKES = {
+    (0, 0): False, (0, 1): True, (0, 2): False,
+    (1, 0): False, (1, 1): False, (1, 2): True,
+    (2, 0): False, (2, 1): True, (2, 2): True,
+    (3, 0): False, (3, 1): True, (3, 2): False,
+}
+
+
+def test_condition_takes_the_state_set_and_polarity():
+    for (state_set, state), taken in TAKES.items():
+        for polarity in (0, 1):
+            event = pulse(0, 400, cond_en=1, cond_pol=polarity, cond_qubit=5, cond_seq=1, cond_set=state_set)
+            timeline, presented = run([(0, event)], 120, registers_from(0, STATE_REGISTER[state]))
+            plays = taken == bool(polarity)
+            assert (0 in presented.get(92, LaneInputs(92)).tone_pulse) == plays, (state_set, state, polarity)
+            assert timeline.reports == [] and timeline.unresolved_count[0] == 0
+
+
+def test_state_set_never_resolves_a_wrong_sequence_number():
+    for state_set in range(4):
+        for state, value in STATE_REGISTER.items():
+            event = pulse(0, 400, cond_en=1, cond_pol=1, cond_qubit=5, cond_seq=2, cond_set=state_set)
+            timeline, presented = run([(0, event)], 120, registers_from(0, value))
+            assert presented == {} and timeline.unresolved_count[0] == 1, (state_set, state)
+
+
+def test_state_arriving_at_the_deadline_decides_the_set():
+    # qubit 5 goes from state 1 of window 1 to state 2 of window 2 in cycle 90, the deadline
+    for seen, plays in ((90, True), (91, False)):
+        def results(cycle, seen=seen):
+            registers = [0] * 16
+            registers[5] = 0x0208 if cycle >= seen else 0x0101
+            return registers
+
+        event = phase_update(0, 401, cond_en=1, cond_pol=1, cond_qubit=5, cond_seq=2, cond_set=1)
+        timeline, presented = run([(0, event)], 120, results)
+        assert (0 in presented.get(92, LaneInputs(92)).tone_phase) == plays
+        assert timeline.unresolved_count[0] == int(not plays)
+
+
+def test_own_qubit_states_are_decided_per_tone():
+    event = pulse(0, 400, tones=0b1111, cond_en=1, cond_own=1, cond_pol=0, cond_seq=1, cond_set=2)
+
+    def results(cycle):
+        registers = [0] * 16
+        for qubit, state in enumerate((0, 1, 2, 0)):
+            registers[qubit] = STATE_REGISTER[state]
+        return registers
+
+    timeline, presented = run([(0, event)], 120, results)
+    # polarity 0 plays the tones whose qubit is in neither state 1 nor state 2
+    assert sorted(presented[92].tone_pulse) == [0, 3]

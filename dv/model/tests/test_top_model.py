@@ -4,7 +4,8 @@ import programs
 from rqc_model import asm, device, dsp
 from rqc_model.issue import EV_PHASE, EV_PULSE
 from rqc_model.timeline import REBASE_LEAD
-from rqc_model.top import DeviceLoop, Record, TopModel
+from rqc_model.top import Calibration, DeviceLoop, Record, TopModel
+from test_asm import defines
 
 SYNC_CYCLE = 1000
 RUN_CYCLE = 1100
@@ -242,3 +243,73 @@ def test_marker_behind_a_later_window_closes_after_it():
     expected = TopModel(setup, sync_cycle=SYNC_CYCLE).run(CURSOR_START)
     assert [record.shot for record in expected.records] == [0, 2]
     assert expected.shot_count == 2
+
+
+def test_record_leaked_bits_follow_the_shared_include():
+    table = defines()
+    high, low = (int(part) for part in table["RQC_REC_LEAKED"].split(":"))
+    record = Record(time=5, version=2, tones=0b1011, bits=0b0001, late=0, gap=0, line=1, shot=9, leaked=0b1010)
+    value = record.encode()
+    assert (value >> low) & ((1 << (high - low + 1)) - 1) == 0b1010
+    assert Record.decode(value) == record
+    assert Record.decode(value ^ 1 << 88).leaked == 0b1011
+    # a record without leaked bits encodes as in release 1.1
+    assert Record(5, 2, 0b1011, 0b0001, 0, 0, 1, 9).encode() == value & ~(0xFF << 88)
+
+
+def test_three_state_registers_sit_apart_from_the_contiguous_words():
+    table = defines()
+    calibration = Calibration()
+    calibration.disc_mode[3] = 1
+    calibration.disc_mode[15] = 1
+    calibration.disc2_cos[3] = -2
+    calibration.disc2_sin[3] = 0x7FFF
+    calibration.disc2_thr[3] = -5
+    words = calibration.three_state_words()
+    mode = int(table["RQC_CAL_DISC_MODE"].split("'h")[-1], 16)
+    disc2 = int(table["RQC_CAL_DISC2"].split("'h")[-1], 16)
+    assert words[mode] == 1 << 3 | 1 << 15
+    assert words[disc2 + 8 * 3] == 0xFFFE | 0x7FFF << 16 | 0xFFFFFFFB << 32
+    assert sorted(words) == [mode] + [disc2 + 8 * qubit for qubit in range(16)]
+    assert sorted(calibration.register_words()) == list(range(0, 0x200, 8))
+
+
+def test_three_state_results_reach_registers_records_fmr_and_conditions():
+    # with no ADC signal both accumulators are zero, so E1 = -thr1 and E2 = -thr2
+    setup = programs.bell_setup()
+    calibration = setup.calibration
+    calibration.disc_mode[0] = calibration.disc_mode[1] = 1
+    calibration.disc_thr[0] = calibration.disc_thr[1] = -1 & 0xFFFFFFFF
+    calibration.disc2_thr[0] = -1 & 0xFFFFFFFF
+    calibration.disc2_thr[1] = 1
+    opcodes = dict(programs.BELL_OPCODES, X_TWO=0x21, X_ONE=0x22, X_BOTH=0x23, X_RESERVED=0x24)
+    for name, state_set in (("X_TWO", asm.COND_SET_2), ("X_ONE", asm.COND_SET_1), ("X_BOTH", asm.COND_SET_12),
+                            ("X_RESERVED", asm.COND_SET_RESERVED)):
+        setup.opcode_table[opcodes[name]] = asm.OpEntry(xy_pulse_en=1, xy_start=programs.Y90_START,
+                                                        xy_len=programs.DRIVE_LENGTH, xy_amp=0x4000,
+                                                        cond_set=state_set)
+    setup.program = asm.assemble(
+        """
+        QBUNDLE 2, 0
+        MEAS 0x0001
+        MEAS 0x0002
+        QBUNDLE 4, 300
+        X_TWO 0x0004 if q0
+        X_ONE 0x0008 if q0
+        X_BOTH 0x0010 if q1
+        X_RESERVED 0x0020 ifnot q0
+        FMR r1, q0
+        FMR r2, q1
+        SW r1, 0(r0)
+        SW r2, 4(r0)
+        HALT
+        """,
+        opcodes,
+    )
+    expected = TopModel(setup, sync_cycle=SYNC_CYCLE).run(CURSOR_START)
+    assert expected.registers[:2] == [0x0108, 0x0101]
+    assert expected.scratchpad[:2] == [0x0108, 0x0101]
+    assert [(record.tones, record.bits, record.leaked) for record in expected.records] == [(1, 0, 1), (2, 2, 0)]
+    played = sorted((pulse.lane, pulse.tone) for pulse in expected.pulses if pulse.lane < 4)
+    assert played == [(0, 2), (1, 0), (1, 1)]
+    assert sum(expected.unresolved_count) == 0 and expected.errors == {"HALT"}

@@ -8,3 +8,8 @@ TESTS += calib_filter
 calib_filter_TOP := rqc_calib_bank
 calib_filter_FILES := $(calib_bank_FILES)
 calib_filter_MODULE := test_calib_filter
+
+TESTS += calib_three_state
+calib_three_state_TOP := rqc_calib_bank
+calib_three_state_FILES := $(calib_bank_FILES)
+calib_three_state_MODULE := test_calib_three_state

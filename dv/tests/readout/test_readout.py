@@ -71,6 +71,11 @@ class ReadoutBench:
         self.windows_presented = 0
         self.adc_pool = []
         self.last_written = {}
+        # Every tone in two-state mode unless a test sets the three-state ports
+        dut.disc_mode.value = 0
+        dut.disc2_cos.value = 0
+        dut.disc2_sin.value = 0
+        dut.disc2_thr.value = 0
 
     def fail(self, text):
         self.failures.append(text)

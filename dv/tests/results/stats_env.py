@@ -80,8 +80,9 @@ class StatsBench:
         cocotb.start_soon(self._run())
 
     def _idle(self):
-        for name in ("res_valid", "res_bit", "res_late", "res_gap", "res_time", "res_record", "res_record_gap", "res_mask",
-                     "res_credit", "res_marker", "res_i", "res_q", "res_shot", "res_marker_shot", "res_leaked"):
+        for name in ("res_valid", "res_bit", "res_late", "res_gap", "res_time", "res_record_next", "res_record_gap_next",
+                     "res_mask", "res_credit", "res_marker", "res_i", "res_q", "res_shot", "res_marker_shot",
+                     "res_leaked"):
             getattr(self.dut, name).value = 0
         self._drive_core()
 

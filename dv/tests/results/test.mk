@@ -26,3 +26,15 @@ results_stats_x_start_TOP := rqc_results
 results_stats_x_start_FILES := rtl/rqc_results.f $(RESULTS_CHECKERS)
 results_stats_x_start_MODULE := test_results_stats
 results_stats_x_start_START := x
+
+# Three-state results: the state in RESULT and result_reg, leaked bits in records
+TESTS += results_states
+results_states_TOP := rqc_results
+results_states_FILES := rtl/rqc_results.f $(RESULTS_CHECKERS)
+results_states_MODULE := test_results_states
+
+# Three-state statistics: leaked counts, shot states and the ternary histogram
+TESTS += results_ternary
+results_ternary_TOP := rqc_results
+results_ternary_FILES := rtl/rqc_results.f $(RESULTS_CHECKERS)
+results_ternary_MODULE := test_results_ternary

@@ -103,6 +103,9 @@ class Bench:
         self.cycle_markers = []
         self.cycle_takes = 0
         self.cycle_pop = False
+        # a step's inputs are on the ports and wait for the clock
+        self.open = False
+        self.steps = 0
 
     async def start(self):
         dut = self.dut
@@ -119,8 +122,9 @@ class Bench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("res_valid", "res_bit", "res_late", "res_gap", "res_time", "res_record", "res_record_gap",
-                     "res_mask", "res_credit", "res_shot", "res_marker", "res_marker_shot", "credit_take",
+        for name in ("res_valid", "res_bit", "res_late", "res_gap", "res_time", "res_record_next",
+                     "res_record_gap_next", "res_mask", "res_credit", "res_shot", "res_marker", "res_marker_shot",
+                     "credit_take",
                      "rb_res_req", "rb_we", "rb_addr", "test_mode", "res_i", "res_q", "res_leaked"):
             getattr(dut, name).value = 0
         # the core runs, so no snapshot boundary is moved by a drained block
@@ -129,9 +133,9 @@ class Bench:
         dut.version.value = self.model.version if hasattr(self, "model") else 0
 
     def drive_reports(self, reports, markers=(), takes=0):
-        """Present one cycle of readout reports, markers and credit takes."""
+        """Present one cycle of readout reports, markers and credit takes, all but the record flags."""
         dut = self.dut
-        valid = bit = late = gap = record = record_gap = credit = shot = 0
+        valid = bit = late = gap = credit = shot = 0
         time = mask = 0
         for q, r in reports.items():
             shot |= self.model.parity(q // TONES, r.get("ahead", 0)) << q
@@ -139,8 +143,6 @@ class Bench:
             bit |= r["bit"] << q
             late |= r["late"] << q
             gap |= r["gap"] << q
-            record |= r["record"] << q
-            record_gap |= r["record_gap"] << q
             credit |= r["credit"] << q
             time |= (r["time"] & ((1 << 48) - 1)) << (48 * q)
             mask |= r["mask"] << (8 * q)
@@ -148,8 +150,6 @@ class Bench:
         dut.res_bit.value = bit
         dut.res_late.value = late
         dut.res_gap.value = gap
-        dut.res_record.value = record
-        dut.res_record_gap.value = record_gap
         dut.res_credit.value = credit
         dut.res_time.value = time
         dut.res_mask.value = mask
@@ -158,18 +158,56 @@ class Bench:
         dut.res_marker_shot.value = sum(self.model.parity(l) << l for l in markers)
         dut.credit_take.value = takes
 
+    def drive_record_flags(self, reports):
+        """Present the record flags of the reports of the next cycle, as readout sends them."""
+        record = record_gap = 0
+        for q, r in reports.items():
+            record |= r["record"] << q
+            record_gap |= r["record_gap"] << q
+        self.dut.res_record_next.value = record
+        self.dut.res_record_gap_next.value = record_gap
+
     async def step(self, reports=None, markers=(), takes=0):
-        """One clock cycle with the given inputs; the model follows the same cycle."""
-        self.drive_reports(reports or {}, markers, takes)
-        await FallingEdge(self.dut.clk)
+        """One clock cycle with the given inputs; the model takes them at once.
+
+        Readout sends the record flags a cycle ahead of their reports, so a
+        step leaves its inputs on the ports, and the next step adds the flags
+        of its own reports to them before the clock edge that takes them.
+        Every other bench call first clocks the open step with no flags, and
+        the ports go idle after the edge that takes a step unless another
+        step follows it. A step whose reports carry flags while no step is
+        open first clocks an idle cycle with the flags alone.
+        """
+        reports = reports or {}
+        self.drive_record_flags(reports)
+        if self.open or any(r["record"] or r["record_gap"] for r in reports.values()):
+            await FallingEdge(self.dut.clk)
+        self.drive_record_flags({})
+        self.drive_reports(reports, markers, takes)
+        self.open = True
+        self.steps += 1
+        cocotb.start_soon(self.idle_after(self.steps))
         self.model.in_flight += bin(takes).count("1")
         if reports:
             self.model.report(reports)
         if markers:
             self.model.markers(markers)
-        self.drive_reports({}, (), 0)
+
+    async def idle_after(self, step):
+        await FallingEdge(self.dut.clk)
+        if self.open and self.steps == step:
+            self.drive_reports({}, (), 0)
+            self.open = False
+
+    async def close(self):
+        """Clock the open step, if any, and idle the readout ports."""
+        if self.open:
+            await FallingEdge(self.dut.clk)
+            self.drive_reports({}, (), 0)
+            self.open = False
 
     async def drain(self, cycles=40):
+        await self.close()
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
         # staged records have reached the FIFO
@@ -177,6 +215,7 @@ class Bench:
         self.model.staged = []
 
     async def access(self, addr, write=False):
+        await self.close()
         dut = self.dut
         dut.rb_res_req.value = 1
         dut.rb_we.value = int(write)

@@ -12,3 +12,9 @@ timeline_info_TOP := rqc_timeline
 timeline_info_FILES := rtl/rqc_timeline.f dv/checkers/rqc_timeline_chk.f dv/checkers/rqc_timeline_cover.sv
 timeline_info_MODULE := test_timeline_info
 timeline_info_TIMEOUT := 900
+
+# Conditions on three-state results: state sets, polarity and the deadline
+TESTS += timeline_states
+timeline_states_TOP := rqc_timeline
+timeline_states_FILES := $(timeline_FILES)
+timeline_states_MODULE := test_timeline_states
