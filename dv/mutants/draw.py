@@ -37,7 +37,8 @@ UNITS = {
                    "tone_synth:random_pulses"),
     "flux": ("rqc_flux rqc_flux_channel rqc_flux_filter rqc_flux_section", "flux_filtered:filtered_random_pulses"),
     "readout": ("rqc_readout rqc_feedline rqc_acq_tone rqc_acq_sample rqc_discriminator", "readout:random_windows"),
-    "results": ("rqc_results rqc_record_fifo rqc_record_stage", "results:random_traffic"),
+    "results": ("rqc_results rqc_record_fifo rqc_record_stage rqc_shot_stats rqc_shot_fifo rqc_histogram "
+                "rqc_snapshot_read", "results:random_traffic"),
     "power": ("rqc_power", "power:test_wake_lead"),
 }
 
@@ -48,6 +49,11 @@ MODULE_TESTS = {
     "rqc_calib_filter": "calib_filter:dirty_bits_follow_writes_and_commits",
     "rqc_calib_filter_channel": "calib_filter:filter_registers_read_back",
     "rqc_calib_derive": "calib_filter:derived_coefficients_match",
+    "rqc_discriminator": "readout_three_state:three_state_random_windows",
+    "rqc_shot_stats": "results_ternary:states_ahead_and_core_resets",
+    "rqc_histogram": "results_ternary:ternary_count_above_six",
+    "rqc_snapshot_read": "results_stats:snapshot_fields",
+    "rqc_arm_stage": "timeline_states:test_random_streams_with_states",
 }
 
 # Fixed operator list, tried in order; the first that matches is applied once
