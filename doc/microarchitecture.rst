@@ -82,7 +82,8 @@ builds 128-bit words and sends them on one bus.
      - RAM address and data
    * - ``lmem_rdata_<unit>[127:0]``
      - Read data from each lane unit, valid exactly two cycles after the
-       request and zero otherwise; the host port ORs them
+       request and zero otherwise; the host port ORs them and registers the
+       result
 
 The host port only sends on this bus while the block is drained. The power
 manager opens the selected lane's clock in the request cycle and the two
@@ -178,11 +179,21 @@ a cycle into the CSRs and the lane memory bus, and one 32-bit word a cycle
 into the program RAM and scratchpad; a word with a partial strobe takes a
 read, a cycle for the merge and a write, and starts again from the read if the
 pipeline stores to that word in between. The read engine issues one access a
-cycle. CSR and RAM data return one cycle after issue and lane memory data three
-cycles after (the bus request is a register), and an access only issues when
-its data cannot arrive before that of an earlier one. A register bus access
-waits until the earlier read data has arrived. LANE_CNT and ACTIVITY writes
-are dropped in the port.
+cycle. CSR and RAM data return one cycle after issue and lane memory data four
+cycles after, and an access only issues when its data cannot arrive before
+that of an earlier one. A register bus access waits until the earlier read
+data has arrived. LANE_CNT and ACTIVITY writes are dropped in the port.
+
+The lane memory read takes one cycle for the bus request register, two in the
+lane and one more for a register that holds the OR of the lanes' read data.
+That register sits behind its own clock gate, which opens in the cycle the
+data arrives. The lanes' data comes from registers in other units, and it
+goes into this register before any mux of the read engine, so the path
+between the units holds nothing but the OR. The R FIFO has six entries. A
+beat takes its credit at issue and gives it back when the master takes the
+beat, so a credit is held for six cycles at the least (issue, four cycles to
+the FIFO and the cycle the beat leaves), and six entries keep a lane memory
+burst at one beat a cycle.
 
 Calibration bank
 ----------------
@@ -205,10 +216,13 @@ Calibration bank
      - in ``op_rd_en``, ``op_rd_addr[7:0]``; out ``op_rd_data[255:0]`` one
        cycle later
    * - Active values
-     - out ``tone_freq[32*32-1:0]``, ``tone_amp[32*16-1:0]``,
+     - out ``tone_freq[32*32-1:0]``, ``tone_freq_load``,
+       ``tone_amp[32*16-1:0]``,
        ``flux_scale[16*16-1:0]``, ``flux_offset[16*16-1:0]``,
        ``disc_cos[16*16-1:0]``, ``disc_sin[16*16-1:0]``,
-       ``disc_thr[16*32-1:0]``
+       ``disc_thr[16*32-1:0]``, ``disc_mode[15:0]``,
+       ``disc2_cos[16*16-1:0]``, ``disc2_sin[16*16-1:0]``,
+       ``disc2_thr[16*32-1:0]``
    * - Flux filters
      - in ``filter_settling[16]``; out ``filter_enable[16]``,
        ``filter_taps[16*8*16]``, ``filter_on[16*4]``,
@@ -228,11 +242,49 @@ active table in the next cycle. The version steps and ``commit_done_pulse``
 is high in ``S + 258``, and a new commit can start from ``S + 259``. A
 register bus access performed in ``S`` or earlier is part of the copy.
 
+Every active value but ``tone_freq`` comes straight from an active register.
+The frequencies feed the phase adders of tone synthesis and readout, so they
+must reach those units' adders from a register at the unit's own boundary.
+The bank therefore shows each frequency one cycle ahead. In every cycle
+``n`` in which ``rst_n`` is high, ``tone_freq`` equals the active frequency
+that the interface specification gives for cycle ``n + 1``. It is the shadow
+frequency in ``S + 1``, muxed from the registers by the copy strobe, and the
+active register in every other cycle. ``tone_freq_load`` comes from a
+register and is high in ``S + 1`` alone. Every receiver follows one rule:
+
+- it registers ``tone_freq`` once, in a cycle with ``tone_freq_load`` high;
+- the register sits behind a clock gate whose enable is ``tone_freq_load``
+  or ``rst_n`` low;
+- it is reset to zero by ``rst_n`` alone and keeps its value through a core
+  reset, like the active copy.
+
+The receiver's register then holds the active frequency of every cycle. For
+example, a commit that starts in ``S`` shows the new frequency on
+``tone_freq`` in ``S + 1``, the receivers take it at the end of that cycle,
+and the accumulators step by it for the first time from ``S + 2`` to
+``S + 3``, as they did when they read the active register itself. The active
+window reads the active registers, so it returns the new frequency from
+``S + 2`` as before. Tone synthesis and the acquisition tones of readout
+(``readout_freq`` at the top level) are the receivers.
+
 The bank acknowledges a register access one cycle after the request and an
 opcode-table read two cycles after. Shadow writes and opcode-table reads that
 arrive while ``copy_busy`` is high are performed, and acknowledged, after the
 copy. The active opcode table is written only under ``copy_busy``, and issue
 must not raise ``op_rd_en`` then.
+
+The three-state registers live in ``rqc_calib_regs`` beside DISC and behave
+like it. DISC_MODE keeps 16 bits and DISC2 one 64-bit word per readout tone,
+each in a shadow and an active copy, and the copy takes them at the end of
+``S + 1`` with the other registers, so the readout sees a new mode and second
+line from ``S + 2``. ``disc_mode`` has bit ``q`` for readout tone ``q``, and
+``disc2_cos``, ``disc2_sin`` and ``disc2_thr`` are packed as ``disc_cos``,
+``disc_sin`` and ``disc_thr`` are (tone ``q`` at ``[16q +: 16]`` and
+``[32q +: 32]``). The top level slices them for the readout tones it builds,
+as it does the first line. Both copies together hold 2,080 flop bits. The
+DISC_MODE and DISC2 shadow copies each have a clock gate that opens for a host
+write to them, and their active copies share a gate of their own that opens
+with the copy strobe.
 
 Flux filter registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -408,8 +460,9 @@ and the issued-measurement counts, and expands one operation step a cycle.
      - out ``op_rd_en``, ``op_rd_addr[7:0]``; in ``op_rd_data[255:0]``
    * - Queues
      - out ``m_q_valid[23:0]``, ``m_q_entry[24*128-1:0]``; in
-       ``m_q_ready[23:0]``. Valid is raised only on queues that are all ready
-       in that cycle, and every valid entry is taken
+       ``m_q_ready[23:0]``, ``m_q_spare[23:0]``, ``m_q_release[23:0]``.
+       Valid is raised only on queues that are all ready in that cycle, and
+       every valid entry is taken
    * - Control
      - in ``run_pulse``, ``timebase[47:0]``, ``copy_busy``,
        ``commit_pending``, ``credits_free[5:0]``, ``record_reserve[5:0]``;
@@ -443,10 +496,32 @@ push. A window's time is the cursor plus the acquisition delay from the
 table, which arrives late in the lookup cycle, so we add only the low ten bits
 there and carry into the high bits when the step is registered.
 
+The "ready" that the output stage waits for is issue's own copy of each
+queue's ready, a register in ``rqc_issue_expand``, so the write decision does
+not start at the timeline's register across the unit boundary. The queue
+tells us a cycle ahead what its ready will be: the copy takes ``m_q_release
+| m_q_spare | (m_q_ready & ~m_q_valid)``, where ``m_q_spare`` is the queue's
+registered flag for two entries or more free and ``m_q_release`` is its head
+leaving in this cycle. That is the queue's own next ready in every case (a
+release frees an entry, two free entries survive one write, and otherwise
+the queue stays as it is unless we write into its last entry). Both copies
+leave reset low, and in the first cycle after it the queue's spare flag is
+already set, so the copy rises in the same cycle as the queue's ready. The
+issue checker compares the two from the second cycle after a reset, and the
+queue proof shows that the rule is exact.
+
 Windows are never conditional and are written whole, in the first pulse
 step of their operation, because a muted window would leave a counted
 measurement that never completes. Their length field is ``ACQ_LEN`` raised
-to at least 31. Issued counts step when an operation enters expansion, so
+to at least 31.
+
+The entry's COND_SET (bits [6:5]) travels with the operation from the lookup
+stage, through the hold register when expansion is busy, to the output
+stage. It is written into bits [52:51] of every pulse and phase update of
+the operation, conditional or not, on all three kinds of line and in every
+step of an own-qubit split, and windows and markers carry zero there. Issue
+passes the value on as it is, so the reserved value 3 reaches the queues and
+the arm stage reads it as {1}. Issued counts step when an operation enters expansion, so
 its own conditions see the counts from before its measurement. A window's
 credit bit is decided in its write cycle from ``credits_free`` (feedline 0
 first), so the results unit must count this cycle's ``credit_take`` in the
@@ -511,7 +586,8 @@ manager).
    * - Resets and test
      - ``rst_n``, ``core_rst_n``, ``test_mode``
    * - Queues
-     - in ``s_q_valid``, ``s_q_entry``; out ``s_q_ready``
+     - in ``s_q_valid``, ``s_q_entry``; out ``s_q_ready``, ``s_q_spare``,
+       ``s_q_release``
    * - Time
      - in ``sync_in``, ``sync_arm``, ``epoch``, ``drained``; out
        ``timebase[47:0]``, ``sync_clear_pulse`` (high in the cycle whose
@@ -539,13 +615,14 @@ manager).
        ``win_delay[16*11]`` (cycles after ``C - 8`` at which the window is
        shown, saturated at 2,047); per feedline ``marker_valid[2]``
    * - Power and status
-     - out ``lane_wake[24]``, ``lane_start[24]``, ``timeline_empty``,
-       ``late_info[52:0]``; in ``late_clear``
+     - out ``lane_wake_next[24]``, ``lane_wake[24]``, ``lane_start[24]``,
+       ``timeline_empty``, ``late_info[52:0]``; in ``late_clear``
    * - Register bus
      - in ``rb_tl_req``, ``rb_addr``; out ``rb_tl_ack``, ``rb_tl_rdata``
    * - Events
-     - ``err_set`` bits LATE, UNRESOLVED, REPLACED, WINDOW_GAP, SYNC_DONE,
-       SYNC_IGNORED, ``err_info_pulse`` with ``err_info``
+     - ``err_set`` bits LATE, UNRESOLVED, REPLACED, WINDOW_GAP and
+       SYNC_IGNORED, ``err_info_pulse`` with ``err_info``. SYNC_DONE goes out
+       on ``sync_done_pulse`` alone, and its ``err_set`` bit is always clear
 
 An event in the lane inputs in cycle ``E`` has cycle ``C = (timebase >> 2) +
 8`` where ``timebase`` is the value in cycle ``E``. Data fields of the lane
@@ -558,10 +635,13 @@ Queue and release
 A queue is a 32-entry RAM followed by a fetch register and a head register,
 so the head can be released every cycle. ``s_q_ready`` is low when 32 entries
 are held (written and not yet released), and it is low in the first cycle
-after a core reset. The head is released when its cycle is at most
-``now + 20`` and its arm stage holds fewer than eight entries at the start of
-the cycle. Entries that leave the arm stage in the same cycle do not make
-room for it.
+after a core reset. ``s_q_spare`` is a register that is high while at least
+two entries are free, and high after a reset, and ``s_q_release`` is high in
+each cycle in which the head is released. Issue keeps its own copy of
+``s_q_ready`` from these two (see Quantum issue). The head is released when
+its cycle is at most ``now + 20`` and its arm stage holds fewer than eight
+entries at the start of the cycle. Entries that leave the arm stage in the
+same cycle do not make room for it.
 
 At release the queue judges lateness. An event is late when it is released
 after ``C - 12`` or when its time is earlier than the time of the event
@@ -610,6 +690,23 @@ with at least one unresolved tone in its mask counts once in the lane's
 unresolved count. Windows and markers ignore their condition fields, because
 every issued measurement must complete.
 
+The state of qubit ``q`` is {``result_reg`` bit 3, bit 0} of its register,
+and the results unit never sets both bits. At release the arm stage decodes
+the event's COND_SET into two slot bits, one for state 1 and one for state 2
+in the set, which gives {1} for 0 and 3, {2} for 1 and {1, 2} for 2. In the
+entry cycle a resolved condition passes when ``(bit 0 and the state-1 bit)
+or (bit 3 and the state-2 bit)`` equals the polarity. The decision therefore
+adds only an AND-OR of two held bits beside the sequence-number compare,
+which stays the longest path from ``result_reg``, and it stays in cycle
+``C - 10``. We synthesized an eight-tone arm stage alone with ``make
+synth-module`` before and after the change. In both runs the worst path
+from ``result_reg`` ends in the unresolved count (1,048 ps of slack before,
+1,023 ps after, with the port's input delay of a quarter period), and the
+paths into the pass bits keep about 300 ps more than that. The set bits
+stay in the slot and never reach the merge stage, so the slot copy of the
+payload is still 51 bits. The arm stage checker asserts that no state read
+by a leaving condition is 3.
+
 The leaving events are registered in queue order. In the next cycle, for
 every tone, the increments of the passing phase updates are summed per sample
 position, and the last passing pulse in queue order is kept.
@@ -650,6 +747,13 @@ Status
 
 ``lane_wake[n]`` is a register that is high in every cycle in which the lane
 inputs of lane ``n`` carry a pulse, phase update, window or marker.
+``lane_wake_next[n]`` is the same flag a cycle ahead, worked out from the
+decided group that the merge stage registers into the lane inputs. The
+power manager registers it itself, so the enable at each lane gate starts
+at one of its own registers. Every event reaches the lane inputs through the
+decided group, a late one and one queued closer than the wake lead
+included, so the early flag never misses one. At the top only the power
+manager's copy is used.
 ``lane_start[n]`` is high in the cycles in which they carry a pulse or a
 window, once per cycle however many tones start. ``timeline_empty`` is high
 when every queue, arm slot and merge register is empty, and it rises one
@@ -721,7 +825,8 @@ cosine and loads the DAC register.
    * - Group
      - Signals
    * - Clocks
-     - ``clk``, ``lane_clk``, ``rst_n``, ``core_rst_n``, ``sync_clear_pulse``
+     - ``clk``, ``lane_clk``, ``rst_n``, ``core_rst_n``, ``test_mode``,
+       ``sync_clear_pulse``
    * - Events
      - ``tone_pulse_valid[TONES]``, ``tone_pulse_pos[TONES*2]``,
        ``tone_pulse_start[TONES*11]``, ``tone_pulse_len[TONES*12]``,
@@ -729,7 +834,7 @@ cosine and loads the DAC register.
        ``tone_phase_valid[TONES]``, ``tone_phase_inc[TONES*64]``: the line's
        slice of the timeline's tone-lane signals
    * - Calibration
-     - ``tone_freq[TONES*32]``, ``tone_amp[TONES*16]``
+     - ``tone_freq[TONES*32]``, ``tone_freq_load``, ``tone_amp[TONES*16]``
    * - Memory
      - ``lmem_req``, ``lmem_we``, ``lmem_sel[6:0]``, ``lmem_addr[7:0]``,
        ``lmem_wdata[127:0]``; out ``lmem_rdata[127:0]``
@@ -739,7 +844,8 @@ cosine and loads the DAC register.
 
 An event presented in cycle ``E`` plays its first sample at the DAC port in
 cycle ``E + 8``. The lane clock must run in ``E``. Everything from the
-envelope read to the DAC register is on ``lane_clk``:
+envelope read to the DAC register is on ``lane_clk``. The frequency ``f`` in
+the table is the line's own copy of the active frequencies (below):
 
 .. list-table::
    :header-rows: 1
@@ -833,6 +939,14 @@ the DAC register holds zero again. ``sat_pulse`` is high with every DAC word
 that has a saturated sample. Host read data comes two cycles after the
 request, and the host path is reset by ``rst_n`` alone, because the envelopes
 stay open to the host through a core reset.
+
+The line keeps its own copy of its tones' frequencies in one register on
+``clk``, which the accumulators and the phase path read. It follows the
+receiver rule of the calibration bank: it takes ``tone_freq`` in a cycle with
+``tone_freq_load``, so it always holds the active frequency of the cycle,
+and it is reset to zero by ``rst_n`` alone. Its clock gate opens only in those
+cycles. Without the copy, the phase adders took the bank's active registers
+directly, and that path missed the clock in the full-size synthesis.
 
 ``rqc_sincos (clk, en, phase[31:0], sin[17:0], cos[17:0])`` is shared with
 readout. A phase presented in cycle ``c`` gives its sine and cosine in
@@ -1133,13 +1247,16 @@ its weight select ``80 + 8l + t`` at any size.
    * - Group
      - Signals
    * - Clocks
-     - ``lane_clk[2]``, ``core_rst_n`` (the unit keeps nothing through a core
-       reset except its weight RAMs), ``test_mode``
+     - ``clk``, ``lane_clk[2]``, ``rst_n``, ``core_rst_n`` (the unit keeps
+       nothing through a core reset except its weight RAMs and its copy of the
+       frequencies), ``test_mode``
    * - Inputs
-     - ``timebase``, ``adc_data[2*96]``, ``ro_acc[16*32]`` and
-       ``ro_freq[16*32]`` (accumulator and active frequency of readout-drive
-       tone ``16 + q`` at bits ``[32q+31:32q]``), the timeline's ``win_*`` and
-       ``marker_valid[2]``, ``disc_cos``, ``disc_sin``, ``disc_thr``
+     - ``timebase``, ``adc_data[2*96]``, ``ro_acc[16*32]`` (accumulator of
+       readout-drive tone ``16 + q`` at bits ``[32q+31:32q]``),
+       ``ro_freq[16*32]`` and ``ro_freq_load`` (the bank's frequencies of
+       those tones, a cycle ahead, see below), the timeline's ``win_*`` and
+       ``marker_valid[2]``, ``disc_cos``, ``disc_sin``, ``disc_thr``, and the
+       three-state ``disc_mode``, ``disc2_cos``, ``disc2_sin``, ``disc2_thr``
    * - Memory
      - lane memory bus (weights of readout tone ``q`` at ``lmem_sel = 80 + q``);
        out ``lmem_rdata``
@@ -1153,13 +1270,18 @@ its weight select ``80 + 8l + t`` at any size.
      - Meaning
    * - ``res_valid[16]``, ``res_bit[16]``, ``res_late[16]``, ``res_gap[16]``
      - Result of readout tone ``q``
+   * - ``res_leaked[16]``
+     - With ``res_valid``, the tone reports state 2. It is clear in every
+       other cycle and for a muted window, and never set with ``res_bit``
    * - ``res_i[16*32]``, ``res_q[16*32]``
      - Accumulators
    * - ``res_time[16*48]``, ``res_mask[16*8]``, ``res_credit[16]``
      - Queued window time and the descriptor passed from the timeline
-   * - ``res_record[16]``, ``res_record_gap[16]``
-     - The report of the window's record tone, and the window's gap flag (set
-       when any tone of the window is muted by the gap)
+   * - ``res_record_next[16]``, ``res_record_gap_next[16]``
+     - One cycle ahead of a report, whether it is the report of the window's
+       record tone, and the window's gap flag (set when any tone of the window
+       is muted by the gap). Both are clear for a tone that does not report
+       in the next cycle
    * - ``res_shot[16]``
      - Shot parity of the window, as ``win_shot``
    * - ``res_marker[2]``
@@ -1203,11 +1325,14 @@ is an ADC cycle of the window and ``j = c - S``:
        of the ADC samples
    * - ``c + 1``, ``c + 2``, ``c + 3``
      - ADC products, sum and shift, integration
+   * - ``W + 5``
+     - Discriminator operands, with the tone's mode and both lines
    * - ``W + 6``
-     - Discriminator operands, with the tone's rotation and threshold
-   * - ``W + 7``, ``W + 8``
-     - Split rotation products, then join and compare into the result
-       registers
+     - Split rotation products of both lines
+   * - ``W + 7``
+     - Join less the threshold into ``E1`` and ``E2``
+   * - ``W + 8``
+     - ``E3 = E1 + E2`` and the state, into the result registers
 
 The lookahead needs the frequency to stay put from ``E`` to ``W``, which holds
 because a commit and a SYNC both wait for the block to drain.
@@ -1239,9 +1364,15 @@ slack they reach is in Synthesis and layout, under Measured results.
   products like ``k_I``, with no third operand. The rotation in the
   discriminator sums ``Q`` with the sine inverted and adds ``Q``, because
   ``Q (~s) + Q = -Q s``.
-- The discriminator takes the rotation and threshold into registers with its
-  operands in ``W + 6``, instead of multiplying the calibration ports
-  directly, which arrive a quarter of the period late.
+- The discriminator takes the mode, the rotations and the thresholds into
+  registers with its operands in ``W + 5``, instead of multiplying the
+  calibration ports directly, which arrive a quarter of the period late.
+- Each line's join adds its two product halves and its threshold at the
+  shift's scale in one sum, because ``(P - thr 2^15) >>> 15`` equals
+  ``(P >>> 15) - thr`` exactly. ``E3`` and the state take a stage of their
+  own, because a second carry chain after the join does not fit its cycle.
+  ``E3`` is the sum of the registered ``E1`` and ``E2``, never a shift of the
+  summed products.
 - The feedline registers the timebase and subtracts ``J + 7`` cycles instead
   of ``J + 8`` to get the window time. The lane clock runs from a window's
   capture to its report, so the register always holds the previous cycle.
@@ -1252,9 +1383,10 @@ slack they reach is in Synthesis and layout, under Measured results.
   from a lead of 14 instead of 15, and markers wait one more register stage,
   so markers leave in the same cycle as before.
 
-The two cycles between the integrator and the discriminator (``W + 4`` and
-``W + 5``) are still spare. They can take a further discriminator stage
-without moving the result.
+The state stage took one of the two cycles that were spare between the
+integrator and the discriminator, so only ``W + 4`` is spare now. The state
+is in the result register from ``W + 10`` in either mode, as the bit was in
+release 1.1.
 
 Weights and operands
 ~~~~~~~~~~~~~~~~~~~~
@@ -1290,15 +1422,29 @@ Every multiplier sees zero operands outside the cycle that uses it:
      - kernel, ADC sample
      - the kernel registers, which load zero outside the window, and gates on
        the ADC sample
-   * - Rotation
+   * - Rotation, first line
      - ``I``, ``Q``, rotation
      - gates on the registered operands outside the rotate cycle
+   * - Rotation, second line
+     - ``I``, ``Q``, second rotation
+     - gates on the registered operands outside the rotate cycle of a
+       three-state window. In two-state mode the second line's operand
+       registers also load zero, so DISC2 can change without a toggle
 
 The step multiply ``(24 + k) f`` is by a constant and runs once per window.
 
-The unit has no free-running clock input, so every register and weight RAM
-is behind a lane clock gate and an idle feedline clocks nothing. Inside the
-lane clock, the payload of the muted slots (late, gap, record tone, window gap
+The calibration bank shows each tone's frequency on ``ro_freq`` a cycle
+before it is active, together with ``ro_freq_load`` in the commit's copy
+cycle, and the unit registers it once on ``clk``. So its copy ``freq_reg``
+holds the active frequency of the current cycle, and the tones see exactly
+the values that they saw when they took the bank's output directly. The copy
+sits behind its own gate, ``u_freq_gate``, which opens for ``ro_freq_load``
+and while ``rst_n`` is low. It is reset by ``rst_n`` only, as the bank's
+active copy is, so it keeps its value through a core reset.
+
+Apart from the frequency copy, every register and weight RAM of the unit is
+behind a lane clock gate and an idle feedline clocks nothing. Inside the lane
+clock, the payload of the muted slots (late, gap, record tone, window gap
 flag, mask, credit, shot parity and queued time, 62 bits for each of 32 slots
 of a feedline) sits behind a gate of its own, ``u_muted_gate``, which opens
 only in a cycle in which some tone takes a muted window. The slots' counts
@@ -1309,7 +1455,7 @@ Results and markers
 
 Muted windows take no samples. Each tone keeps them in a queue of four
 (``MUTED_DEPTH``) with their descriptor, shot parity and queued time, and
-reports them with ``I = Q = 0`` and bit 0. A window shown in cycle ``E`` with
+reports them with ``I = Q = 0`` and state 0. A window shown in cycle ``E`` with
 ``win_delay`` ``d`` and ``J`` ADC cycles after its first gets a count of
 ``max(15 + J - d, 0)``, so it is due in its own ``W + 8`` if that is still
 ahead and in ``E + 1`` otherwise. It also counts the running windows of its
@@ -1330,6 +1476,14 @@ muted queue for a muted one. Because a running tone always reports in
 ``W + 9`` and a muted tone's bit and flags are known on arrival, the record
 tone's report cycle has everything the record needs. A muted tone that waits
 behind a long earlier window of its tone reports later and builds nothing.
+
+The record flags leave a cycle ahead of their report, on
+``res_record_next`` and ``res_record_gap_next``. They come from the cycle in
+which the tone's pipeline or the muted queue hands a report to the result
+registers, so they are the next values of those registers, and results keeps
+its own registered copy. Results uses the flags in the report cycle through a
+deep cone, and a unit output reaches its neighbour only late in the cycle, so
+the cone must start at a register of results.
 
 Each feedline keeps the latest report cycle of all windows presented so far,
 counting a muted window that came late by its count instead of its length.
@@ -1355,6 +1509,13 @@ issue, the core state and the drained status, and the register bus. It drives
 cycle with ``res_valid``), ``credits_free``, ``results_busy`` and the record
 FIFO.
 
+A tone reports its state on two lines, ``res_bit`` for state 1 and
+``res_leaked`` for state 2, so the two are never set together, and both are
+clear for a muted window. The result register keeps both, ``res_leaked`` in
+bit 3 of ``result_reg``, so the pipeline and the timeline's arm stages see the
+state {bit 3, bit 0} from ``W + 10``, in the same cycle as the bit. The width
+of ``result_reg`` is unchanged.
+
 .. list-table::
    :header-rows: 1
 
@@ -1363,8 +1524,8 @@ FIFO.
    * - Clocks
      - ``clk``, ``rst_n``, ``core_rst_n``, ``test_mode``
    * - Readout
-     - every ``res_*`` output of the readout, including ``res_i`` and
-       ``res_q`` for the IQ sums
+     - every ``res_*`` output of the readout, including ``res_leaked`` for
+       state 2, and ``res_i`` and ``res_q`` for the IQ sums
    * - Calibration and issue
      - in ``version[15:0]``, ``credit_take[1:0]``; out ``credits_free[5:0]``
    * - Core
@@ -1397,16 +1558,19 @@ specification holds at the defaults only.
      - Histogram bins, so ``COUNT`` bits of the bin above its width are
        dropped and higher bins read zero
 
-A record is built in the cycle a tone with ``res_record`` and ``res_credit``
-reports. When that tone ran (late and gap clear), the record's bits are the
-``res_bit`` of the tones of ``res_mask`` that report in that cycle with the
-same ``res_mask``. These are exactly the window's running tones. A tone of the
+A record is built in the cycle a tone with ``res_credit`` reports whose
+record flag came on ``res_record_next`` in the cycle before, which results
+registers in ``record_reg``. When that tone ran (late and gap clear), the record's result bits
+and leaked bits are the ``res_bit`` and ``res_leaked`` of the tones of
+``res_mask`` that report in that cycle with the same ``res_mask``. These are
+exactly the window's running tones. A tone of the
 mask on which the window is muted may report an earlier window in that cycle,
 but an earlier window with the same mask also holds the record tone, and
 because this window runs there, the window gap puts its start at least 16
 samples after that window's end, so the two never end in one cycle. When the
 record tone is muted, no tone of the window ran and the bits are zero. Late is
-the record tone's ``res_late`` and gap its ``res_record_gap``. The shot index
+the record tone's ``res_late`` and gap its ``res_record_gap_next`` of the
+cycle before, registered in ``record_gap_reg``. The shot index
 is the number of markers the feedline has passed before that
 cycle, plus one for a report of the next shot. The built records are registered, and in the next cycle those of one
 cycle are staged in ascending tone order, up to sixteen at once. They drain
@@ -1444,6 +1608,10 @@ behind them takes extra cycles instead.
 
    * - Path
      - Stage
+   * - Record flags from readout
+     - ``res_record_next`` and ``res_record_gap_next`` come a cycle ahead and
+       are registered at the boundary, so the record build and the drop
+       count start from flops of their own
    * - Record build to staging ring
      - Built records are registered with the rank of each among its
        feedline's records, so placing up to sixteen of them in the ring starts
@@ -1451,8 +1619,12 @@ behind them takes extra cycles instead.
    * - Markers to ``SHOT_COUNT``
      - The line counts only step by one, and ``SHOT_COUNT`` takes the smaller
        of them a cycle later
-   * - Shot bits
-     - The bits of a marker's cycle are queued a cycle after the marker
+   * - Shot states
+     - The states of a marker's cycle are queued a cycle after the marker
+   * - Histogram bin
+     - Two cycles of shifts and adds, the first as the shot is paired into
+       stage S, the second from S into the histogram's stage A (see
+       Statistics)
    * - IQ sums
      - Reports are registered, the upper half takes the carry a cycle later,
        and the one-step carry uses prefix terms rather than a ripple
@@ -1472,16 +1644,38 @@ Statistics
 ~~~~~~~~~~
 
 Three submodules keep the statistics. ``rqc_shot_stats`` keeps each
-feedline's bits of its open shot and of the shot after it. A report whose
+feedline's states of its open shot and of the shot after it, two bits per
+tone, {``res_leaked``, ``res_bit``}. A report whose
 ``res_shot`` parity differs from the open shot's belongs to the next shot
 (``res_ahead``). In a marker's cycle the open shot takes that cycle's reports
-of its own parity, the bits are queued in the next cycle into its
+of its own parity, the states are queued in the next cycle into its
 ``rqc_shot_fifo`` (16 shots, then a 16-bit count of lost ones behind them),
-and the next shot's bits, with that cycle's reports of the other parity,
+and the next shot's states, with that cycle's reports of the other parity,
 become the open ones. When both queues have a head it pairs them into stage
-S, where the excited counters step and the bin is formed from HIST_CFG.
-``rqc_histogram`` counts the bins. Nothing in them changes in a cycle without
-a report, a marker or a shot in the pipeline.
+S, where the excited counters step for state 1 and the leaked counters for
+state 2. ``rqc_histogram`` counts the bins. Nothing in them changes in a
+cycle without a report, a marker or a shot in the pipeline.
+
+The bin is formed over two cycles with shifts and adds. HIST_CFG is taken
+whole in the cycle a shot is paired, with a write of that cycle already in,
+so a write applies from the cycle after its write cycle and a shot never
+mixes two settings. In that cycle the binary bin is selected (bit ``k`` is
+state 1 of qubit ``SEL[k]``), or in ternary mode the six digits
+``d_k = state(SEL[k])`` for ``k`` below COUNT are summed in pairs,
+``p0 = d0 + 3 d1``, ``p1 = d2 + 3 d3`` and ``p2 = d4 + 3 d5``, each at most 8.
+S holds the mode and this first half. From S to the histogram's stage A the
+ternary bin is ``p0 + 9 p1 + 81 p2``, formed as
+``p0 + 8 p1 + p1 + 64 p2 + 16 p2 + p2``, which is at most 728. For example,
+``SEL[0]`` in state 2, ``SEL[1]`` in state 1 and the others in state 0 give
+``p0 = 5`` and bin 5. Both halves sit in cycles the pipeline already has,
+the pairing and the hand-over from S to A, so no shot waits longer to be
+counted than it would for a plain selection. A shot that waits in S keeps its
+bin.
+
+The leaked counts sit behind a gate of their own, which opens only for a shot
+in S with a leaked qubit or for the token, so a program that only reads out
+in two-state mode never clocks them. They move to the snapshot with the
+excited counts.
 
 We keep the open shot's parity per feedline in ``rqc_results``
 (``open_parity_reg``), reset by either reset because the timeline restarts
@@ -1607,12 +1801,15 @@ Power manager
 -------------
 
 ``rqc_power`` holds the 24 lane clock gates. Lane ``n`` is enabled
-when ``lane_wake[n]``, ``lane_busy[n]``, a lane memory request for it (in the
+when its wake, ``lane_busy[n]``, a lane memory request for it (in the
 request cycle and the two after it), either reset, ``copy_busy`` (flux lanes),
-``gate_force`` or ``test_mode`` is high. The enable is an OR of registered
-inputs, so a request opens the gate in its own cycle. ``lane_en[24]`` is that
-enable without ``test_mode``, and goes to the lanes for chip-select and
-operand gating.
+``gate_force`` or ``test_mode`` is high. The wake is our own register of the
+timeline's ``lane_wake_next[n]`` from the cycle before, cleared by either
+reset, so it is high in exactly the cycles of the timeline's ``lane_wake[n]``
+and the wake term of the enable has no logic from another unit in front of
+it. The enable is an OR of registered inputs, so a request opens the gate in
+its own cycle. ``lane_en[24]`` is that enable without ``test_mode``, and goes
+to the lanes for chip-select and operand gating.
 
 At the top, the power manager's ``lane_busy`` input is the units' own busy
 vector with the flux unit's ``filter_settling`` ORed into the flux lanes, so
@@ -1635,7 +1832,7 @@ the section states and the output stage take edges (see Flux).
      - in ``rst_n``, ``core_rst_n``, ``test_mode``, ``gate_force``,
        ``copy_busy``
    * - Lanes
-     - in ``lane_wake[24]``, ``lane_busy[24]``, ``lane_start[24]``; out
+     - in ``lane_wake_next[24]``, ``lane_busy[24]``, ``lane_start[24]``; out
        ``lane_clk[24]``, ``lane_en[24]`` (combinational)
    * - Lane memory bus
      - in ``lmem_req``, ``lmem_sel``
@@ -1766,6 +1963,16 @@ still gets that second edge. The macro then sees no clock between accesses.
      - 3,072
      - the copy strobe of the commit's first cycle, or ``rst_n`` low
    * - Calibration bank
+     - DISC_MODE and DISC2 shadow, one gate each
+     - the shadow registers
+     - 16, 1,024
+     - a host write to that register, or ``rst_n`` low
+   * - Calibration bank
+     - three-state active copy
+     - DISC_MODE and DISC2 active
+     - 1,040
+     - the copy strobe of the commit's first cycle, or ``rst_n`` low
+   * - Calibration bank
      - filter shadow copy, one gate per channel
      - enable, taps, poles and gains, derived store
      - 1,585 each
@@ -1800,13 +2007,18 @@ still gets that second edge. The macro then sees no clock between accesses.
    * - Host port
      - one per channel FIFO (AW, W, B, AR, R)
      - the entries
-     - 74, 144, 12, 74, 355
+     - 74, 144, 12, 74, 426
      - a push
    * - Host port
      - lane memory words
      - the three holding words and the bus fields
      - 527
      - a write beat or a read request
+   * - Host port
+     - lane memory read data
+     - the OR of the lanes' read words
+     - 128
+     - read data due from the lanes in that cycle
    * - Host port
      - register bus fields
      - address, write data and strobes
@@ -1859,6 +2071,11 @@ still gets that second edge. The macro then sees no clock between accesses.
      - the lane memory read word, outside the channels
      - 128
      - a channel answering a read, a word not yet cleared, or ``rst_n`` low
+   * - Tone synthesis
+     - frequency copy, one per line
+     - the line's active frequencies
+     - 128 (XY), 256 (readout drive)
+     - ``tone_freq_load``, or ``rst_n`` low
 
 The loop counter gate opens for any loop instruction in EX rather than for
 the counter write itself, because the write waits for the commit decision.
@@ -1896,7 +2113,7 @@ What stays on ``clk``
    * - Host port
      - CTRL, sticky and captured status registers, the AXI channel
        pointers, counts, ready and valid flags,
-       the burst engines (about 45 bits each), the read slots (about 40
+       the burst engines (about 45 bits each), the read slots (about 50
        bits), the write merge word and the read low word (32 bits each), the
        delayed RAM selects
      - control state that moves whenever a transfer can start, or data
@@ -1907,7 +2124,7 @@ What stays on ``clk``
        delayed RAM selects, and for the filters the dirty bits, the load
        register and pulse and the derivation's step, target, busy flag, step
        kind and result strobes
-     - control state, 114 bits in all
+     - control state, 115 bits in all
    * - Classical pipeline
      - core state, PC, ID PC, valid bits, bundle count, halt PC and cause,
        error pulses (about 75 bits)
@@ -1936,9 +2153,9 @@ edges against the enable.
 Gates in results
 ~~~~~~~~~~~~~~~~
 
-Results holds 46,001 flop bits, and nearly all of them keep their value while
+Results holds 47,775 flop bits, and nearly all of them keep their value while
 the block idles: the IQ sums and their lead queue, the record staging ring and
-FIFO, the excited counts and the snapshot copies. Each group sits behind its
+FIFO, the excited and leaked counts and the snapshot copies. Each group sits behind its
 own ``rqc_clock_gate`` in the module that owns it. An enable is an OR of
 registers and at most one request of the same cycle, which is itself a readout
 or register-bus output register (``res_valid``, ``res_marker``,
@@ -1974,18 +2191,25 @@ leaves the resets out.
    * - ``u_bus_gate``
      - HIST_CFG, the read data register and the request flags it loads
      - ``rb_res_req`` or ``request_reg``
+   * - ``u_shot_stats.u_open_gate``
+     - the open and next shot states of both feedlines and the states queued
+       at a marker
+     - any ``res_valid`` or ``res_marker``
    * - ``u_shot_stats.u_live_gate``
      - live excited counts, COUNTED and LOST of the live interval,
-       ``popped_reg``
+       ``popped_reg``, and stage S's states, mode and first half of the bin
      - ``s_valid_reg``, or both shot queues holding a head
+   * - ``u_shot_stats.u_leaked_gate``
+     - live leaked counts
+     - a shot in stage S with a leaked qubit, or the token in S
    * - ``u_shot_stats.u_snap_gate``
-     - the snapshot's excited counts, END, COUNTED and LOST
+     - the snapshot's excited and leaked counts, END, COUNTED and LOST
      - the token in stage S
    * - ``u_shot_stats.u_boundary_gate``
      - the snapshot boundary registers
      - a request in progress (state not idle)
    * - ``u_fifo.u_entry_gate`` of each shot queue
-     - the queue's 16 entries of shot bits
+     - the queue's 16 entries of shot states
      - ``push_reg``
    * - ``u_histogram.u_stage_gate``
      - stage A, B and C data of the histogram pipeline
@@ -2012,20 +2236,21 @@ leaves the resets out.
      - the IQ snapshot
      - a take
 
-What stays on ``clk`` in results is 306 bits, all control state that either
+What stays on ``clk`` in results is 274 bits, all control state that either
 loads every cycle or is too small to pay for a gate: the valid flags of the
 record build, staging and histogram stages, the staging and FIFO pointers and
 counts, the shot queues' pointers, held and lost counts, the lead queue's
-pointers and held count, the open and next shot bits and the bits queued at a
-marker, the snapshot state machine with its captured and token flags, stage S,
-the IQ line pipeline flags and each tone's ``good_reg``, ``drop_reg``,
+pointers and held count, the snapshot state machine with its captured and
+token flags, stage S's valid, token and lost flags,
+the IQ line pipeline flags and each tone's ``good_reg``, the record flags
+from readout (``record_reg``, ``record_gap_reg``), ``drop_reg``,
 ``credits_free``, ``results_busy``, ``core_idle_reg``, the register-bus
 request and acknowledge, and the flags that hold a gate open for one more
 cycle (``shots_moved_reg``, ``drop_any_reg``, ``ram_read_reg``). The other
-45,695 bits are behind the gates above. The counts are from the flop table of
+47,533 bits are behind the gates above. The counts are from the flop table of
 the idle-activity test (``make flop-domains``), which takes each of these
-gates as a domain of its own. In the idle stretch of ``make test-top_power``
-none of them opens, so results clocks 306 flop bits a cycle there.
+gates as a domain of its own. No enable of these gates is raised while the
+block idles, so results then clocks 242 flop bits a cycle.
 
 The results gates are proved like the timeline's, on the unit at a small size
 (see the formal notes), and ``dv/checkers/rqc_results_gate_twin.sv`` binds the

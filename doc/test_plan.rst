@@ -202,6 +202,20 @@ Calibration bank
        performed 12 cycles after it, a read is served at once, and a commit
        behind it starts 12 cycles after it
      - ``calib_filter: derivation_holds_writes_and_commits``
+   * - DISC_MODE and DISC2: reset values, field masks and byte strobes in the
+       shadow window, writes to the active window ignored, and the active
+       copy only after a commit, read back in both windows
+     - ``calib_three_state: disc_registers_read_back``
+   * - The active ``disc_mode`` and ``disc2_*`` buses change in ``S + 2`` and
+       not before, a DISC_MODE write taken in ``S`` is part of the copy,
+       writes during the copy wait and land after it, and active reads are
+       served during it
+     - ``calib_three_state: disc_commit_timing``
+   * - ``rst_n`` clears DISC_MODE and DISC2 in both copies and on the buses,
+       also in the middle of a copy, and a write in the first cycle after it
+       is performed. The bank has no core reset input, so that they keep
+       their values through a core reset is not tested at unit level
+     - ``calib_three_state: disc_reset_clears``
    * - Commit at a shot boundary of a running program
      - ``quantum_issue: commit_at_shot``
    * - No pulse or window mixes versions over 2,000 random commits
@@ -223,6 +237,12 @@ Calibration bank
      - A shadow write held back by a running copy
    * - ``cp_calib_write_at_copy_start``
      - A shadow write accepted in the cycle the copy starts
+   * - ``cp_calib_disc_partial_write``
+     - A shadow write to DISC_MODE or DISC2 with a partial byte strobe
+       (``calib_three_state: disc_registers_read_back``)
+   * - ``cp_calib_disc_change``
+     - The active DISC_MODE or DISC2 changing at a copy
+       (``calib_three_state: disc_registers_read_back``)
 
 Classical pipeline
 ------------------
@@ -309,6 +329,13 @@ Quantum issue
    * - Core reset and ``rst_n`` in traffic
      - ``quantum_issue: core_reset_under_traffic``,
        ``block_reset_under_traffic``
+   * - COND_SET of the opcode entry, every value 0 to 3, in every pulse and
+       phase update of its operation, conditional on a named qubit, on the
+       own qubit or not at all, and zero in windows and markers
+     - ``issue_states: state_set_in_every_event``
+   * - Own-qubit splits on masks over several lines keep the set in every
+       step, for every COND_SET
+     - ``issue_states: state_set_in_own_qubit_splits``
 
 .. list-table::
    :header-rows: 1
@@ -329,6 +356,12 @@ Quantum issue
      - A window written with no credit
    * - ``cp_issue_copy_hold``
      - An entry waiting in the FIFO while a copy runs
+   * - ``cp_issue_set_own_split``
+     - An own-qubit conditional with a COND_SET other than 0 written as two
+       or more events (``issue_states: state_set_in_own_qubit_splits``)
+   * - ``cp_issue_set_reserved``
+     - An event written with the reserved COND_SET 3
+       (``issue_states: state_set_in_every_event``)
 
 Timeline
 --------
@@ -375,6 +408,17 @@ Timeline
    * - Queue and arm slot gates open only while their lane holds or takes an
        entry, and all are shut while the timeline is idle
      - ``timeline: test_gates_follow_entries``
+   * - Every COND_SET, the reserved 3 included, with both polarities against
+       result registers in states 0, 1 and 2, on a named qubit and per tone
+       on the own qubits
+     - ``timeline_states: test_state_sets_and_polarities``
+   * - A new state seen in cycle C - 10 decides the set, one seen in C - 9
+       leaves the event unresolved, and a sequence number that has moved on
+       is unresolved in any state
+     - ``timeline_states: test_state_at_the_deadline``
+   * - Random streams with every COND_SET and results in state 2, cycle for
+       cycle against the model
+     - ``timeline_states: test_random_streams_with_states``
 
 .. list-table::
    :header-rows: 1
@@ -403,6 +447,12 @@ Timeline
      - A window muted by the window gap
    * - ``cp_timeline_marker_past``
      - A shot marker released after its time, not late
+   * - ``cp_timeline_leaked_condition``
+     - A condition decided against a result register in state 2
+       (``timeline_states: test_state_sets_and_polarities``)
+   * - ``cp_timeline_set_at_deadline``
+     - A condition with COND_SET 1 or 2 whose result arrives in cycle
+       C - 10 exactly (``timeline_states: test_state_at_the_deadline``)
 
 Tone synthesis
 --------------
@@ -494,6 +544,13 @@ Flux
    * - A 2 us section after a full-scale step settles within ``2 N + 12``
        cycles of the last change
      - ``flux_filtered: long_tail_settles_in_bound``
+   * - Host writes and reads of the envelope memory while a filter settles,
+       every read checked against the written words, ``busy`` low
+       throughout, and the written words then played through the filters
+     - ``flux_filtered: envelope_access_while_settling``
+   * - Settled values that clamp at both rails, at an enabling load, in
+       steady state and in a core reset, bus and SAT checked
+     - ``flux_filtered: settled_value_clamps``
 
 .. list-table::
    :header-rows: 1
@@ -520,9 +577,9 @@ computation, and its output with a double-precision filter (SciPy) with the
 same register values. The unit test drives ``rqc_flux_filter`` as a flux
 channel does, with ``x`` and ``w`` five cycles ahead of the DAC cycle, and
 compares every word, SAT and the settled flag with the model in every cycle,
-and every unsaturated sample with SciPy. SAT is not compared during a core
-reset or in the four cycles after a load, although the specification gives
-it there (a clamped settled value sets it). Random seeds are fixed.
+and every unsaturated sample with SciPy. SAT is compared in every cycle, a
+core reset and the four cycles after a load included, where it is the clamp
+of the settled value or of a clamped input in flight. Random seeds are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -557,6 +614,13 @@ it there (a clamped settled value sets it). Random seeds are fixed.
      - ``flux_filter: each_section_off``
    * - Output saturation with SAT, and SAT from a clamped ``x``
      - ``flux_filter: output_saturation``
+   * - Clamped inputs at both rails and all four sample positions, with
+       outputs pushed past either rail or kept inside, and a load with a
+       clamped ``x`` in flight
+     - ``flux_filter: input_saturation_at_rails``
+   * - Settled values that clamp high and low at an enabling load, in steady
+       state and in a core reset, and values exactly on a rail
+     - ``flux_filter: settled_value_clamps``
    * - A and B that no single pole gives
      - ``flux_filter: raw_coefficients``
    * - The disabled path with the live offset, and disabling in a tail
@@ -629,6 +693,29 @@ Readout
      - ``readout: core_reset_mid_window``
    * - Assignment error over 2,000 shots against the erfc prediction
      - ``readout: assignment_error``
+   * - Random windows on tones of both modes on every feedline, with random
+       lines and ADC samples: state, I, Q and result cycle bit-exact to the
+       model, while the second lines of the two-state tones change under
+       their windows
+     - ``readout_three_state: three_state_random_windows``
+   * - Boundary and tie cases of ``E1``, ``E2`` and ``E3`` (``E1 + E2 = 0``
+       with ``E2 > 0``, ``E2 = 0`` with ``E1 > 0`` and the rest), with
+       dropped low bits that carry into the sum or that rounding would
+       change, the specification's example among them
+     - ``readout_three_state: tie_lines``
+   * - 4,096-sample windows with accumulators near 2^30, full-scale weights
+       and thresholds at their limits, so that line values pass 32 bits and
+       ``E3`` passes 33 bits
+     - ``readout_three_state: extreme_lines_long_windows``
+   * - Late and gap windows on three-state tones report state 0, whatever
+       their lines make of (0, 0)
+     - ``readout_three_state: muted_three_state_windows``
+   * - The three-by-three assignment matrix of every tone over 2,000
+       32-cycle windows per prepared state, each entry within the central
+       99.99% binomial interval of the bivariate normal prediction for the
+       registered lines and the noise, with every window's state, I and Q
+       bit-exact
+     - ``readout_assignment: assignment_matrix``
 
 .. list-table::
    :header-rows: 1
@@ -645,6 +732,30 @@ Readout
      - A core reset while a window runs
    * - ``cp_readout_eight_ends``
      - Eight windows of one feedline ending in one cycle
+   * - ``cp_readout_leaked``
+     - A tone reporting state 2
+       (``readout_three_state: three_state_random_windows``)
+   * - ``cp_readout_three_state_tie``
+     - A three-state window decided with ``E3 = 0``
+       (``readout_three_state: tie_lines``)
+   * - ``cp_readout_muted_three_state``
+     - A late or gap window completing muted on a three-state tone
+       (``readout_three_state: muted_three_state_windows``)
+   * - ``cp_readout_modes_together``
+     - Running windows of a two-state and a three-state tone of one feedline
+       reporting in the same cycle
+       (``readout_three_state: extreme_lines_long_windows``)
+
+The three-state model (``rqc_model.three_state``) is checked on its own by
+``make test-model``. The classifier is compared with the largest of the
+three scores in rational arithmetic, the line routine with the nearest
+centroid, and the assignment prediction with Monte Carlo runs of the exact
+classifier. The prediction takes the ``E1`` and ``E2`` boundaries exactly,
+because each shift floors one line alone. The ``E3`` boundary depends on the
+dropped fraction of ``E1``, and we place it at the mean of that fraction,
+which is within half a unit of ``E`` of the true boundary. For the tones of
+``readout_assignment`` this moves no entry by more than 0.01 counts in
+2,000, and the test fails if it could move one by more than 0.05.
 
 Results
 -------
@@ -704,6 +815,29 @@ Results
    * - Core resets at random points of shots whose windows often report
        ahead, with and without a request waiting, against the model
      - ``results_stats: core_resets_under_traffic``
+   * - A state-2 report sets bit 3 of RESULT and ``result_reg`` alone, from
+       the cycle after the report, and either reset clears it
+     - ``results_states: leaked_result_register``, ``resets_clear_the_state``
+   * - Records hold state 1 in the result bits and state 2 in the leaked
+       bits of every running tone, both clear for a muted tone, also when
+       the muted tone's earlier window reports leaked in the record's cycle
+     - ``results_states: records_carry_leaked_bits``,
+       ``muted_tones_have_no_leaked_bit``, ``random_state_traffic``
+   * - Excited and leaked counts of shot states, and binary bins in which a
+       leaked qubit is bit 0
+     - ``results_ternary: leaked_counts_in_binary_mode``
+   * - Ternary bins with COUNT = 7 and COUNT = 10 acting as six qubits, every
+       selected qubit in state 2 counting in bin 728, and no bin past 728
+     - ``results_ternary: ternary_count_above_six``
+   * - A HIST_CFG write between binary and ternary while a shot closes every
+       cycle: the bins equal the model's with the new setting from one shot
+       on, within the bounds the write cycle and the 16-shot hold give
+     - ``results_ternary: binary_to_ternary_while_shots_close``
+   * - TERNARY reads back and ``rst_n`` clears it, LEAKED reads zero while
+       READY is clear, and states of windows reporting ahead or dropped by a
+       core reset
+     - ``results_ternary: ternary_bit_and_clearing``,
+       ``states_ahead_and_core_resets``
 
 .. list-table::
    :header-rows: 1
@@ -724,6 +858,15 @@ Results
      - A snapshot taken while shots close
    * - ``cp_results_same_bin``
      - One histogram bin updated in consecutive cycles
+   * - ``cp_results_leaked_report``
+     - A tone reporting state 2 to results
+       (``results_states: records_carry_leaked_bits``)
+   * - ``cp_results_ternary_top_bin``
+     - Bin 728 counted in ternary mode with COUNT above 6
+       (``results_ternary: ternary_count_above_six``)
+   * - ``cp_results_cfg_write_in_pipeline``
+     - A HIST_CFG write in a cycle in which a shot enters the bin pipeline
+       (``results_ternary: binary_to_ternary_while_shots_close``)
 
 Power manager
 -------------
@@ -753,7 +896,8 @@ Power manager
        weighted by the flop table of ``make flop-domains``, with every
        flux filter disabled and no worse than the 0.61% of release 1.0. A
        gate on another gate's clock counts the cycles in which it and every
-       gate above it are open
+       gate above it are open. A table not made from the sources of the
+       test's own build fails the test
      - ``top_power: idle_activity``
    * - The same stretch right after a flux step on every channel with every
        filter enabled: every flux word against the model, each flux lane
@@ -796,6 +940,23 @@ Power manager
      - A lane opened for a lane memory access
    * - ``cp_power_force_open``
      - Every gate open for GATE_FORCE or ``test_mode``
+
+Both idle-activity tests weight every clock domain by the flop table
+(``dv/tests/cases/flop_domains.csv``), which ``make flop-domains`` makes from
+the RTL with Yosys outside CI. The first line of the table says that it is
+generated and by which script. The second gives the top, the parameters, the
+file lists and a SHA-256 taken over the top, the parameters, the script itself
+and the bytes of every file that Yosys reads for the table. These are the file
+lists, the sources and macro models they name, and the headers that those
+include. Before counting anything, each test works out the same line from the
+top, the file lists and the parameters of its own build, which make passes to
+it in its environment, and fails with a message that names ``make
+flop-domains`` when the two differ. A missing or unreadable header, or a
+build that does not pass its sources, fails the same way. The bound checkers
+are not file lists and add no flops, so they are left out of the digest.
+Because the digest is taken over whole files, a change to a comment also
+needs a new table. The script refuses to write a table when a source changes
+while Yosys reads it.
 
 Top level
 ---------
@@ -1195,9 +1356,35 @@ and zero after bring-up. The model loads
 the written channels at the copy, and it reports a copy that takes a channel
 whose tail still runs. The test also requires that at least one copy starts
 within eight cycles of a written channel settling, so the wait is exercised.
-Before a COMMIT to a stopped or halted block the host waits until
-FILTER_SETTLING clears for the written channels, so that copy starts in the
-cycle after the write, as the specification gives for a settled block.
+A COMMIT to a stopped or halted block is written once the block has
+drained, in one of two ways. In the first, the host waits until
+FILTER_SETTLING clears for the written channels, so that the copy starts in
+the cycle after the write, as the specification gives for a settled block.
+In the second, the host writes the COMMIT at once, and the version also
+rewrites at least one pulsed channel whose active filter has a section that
+is on, so that channel's tail from the last shots still runs in most cases.
+Of the commits planned for a stopped or halted block, the first is written
+at once, the second waits, and later ones take either way with equal odds.
+In both ways the model starts the copy in the
+first cycle from the one after the write cycle whose FILTER_SETTLING shows no
+written channel. Every later DAC word depends on that cycle through the tone
+phases, and the flux words of a channel cut by an early load would differ,
+so the comparison with the model shows whether the block started the copy
+there.
+
+While a commit written at once waits, the host reads VERSION, STATUS and
+FILTER_SETTLING in turn until the copy is done. A read is served somewhere
+between the cycle it is sent in and the cycle its data returns in. When a
+FILTER_SETTLING read still shows a written channel, the VERSION and STATUS
+reads before it were served before the copy could start, so they must show
+the old version and COMMIT_PENDING without COPY_BUSY. This check needs no
+model. Against the model's copy start ``S``, a VERSION or STATUS read served
+by ``S`` must show the same, a STATUS read served from ``S + 1`` to ``S +
+250`` must show COPY_BUSY, and FILTER_SETTLING must equal the model on the
+channels whose bit stays the same over the cycles in which the read can
+have been served. With at least eight commits the test fails unless one
+commit written at once had its copy held by a settling written channel and
+the registers showed it pending while FILTER_SETTLING showed that channel.
 
 ``make test-commit-full`` runs 2,000 commits as 40 runs of 50
 (``COMMIT_PIECE``), at most ``SHARDS`` at once (the number of cores by
