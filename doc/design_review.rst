@@ -661,3 +661,96 @@ testbench as one-off cases, which are not in the suite.
      - ``make synth-module MODULE=rqc_flux_filter
        MODULE_LIST=rtl/rqc_flux.f``: no path from the taps runs through the
        settled value (Synthesis and layout, Modules synthesized alone)
+
+Boundary timing
+---------------
+
+The full-size synthesis of release 1.1 missed the clock on six paths, each a
+register driving a unit output that the receiver used in the same cycle. We
+moved each one to start at a register in the receiver and read the changes
+against the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The power manager registers a wake that the timeline works out a cycle
+       early. An event released inside the wake lead (queued closer than
+       eight cycles) would then wake its lane one cycle late.
+     - High
+     - Every event reaches a lane through the group that leaves the arm
+       stage, and that group is known a cycle before the lane sees it, so
+       the early wake covers late and close events. The timeline's own
+       registered wake and the power manager's copy load the same value
+       under the same resets.
+     - ``power``: every case; ``top_review``: the event queued inside the
+       wake lead; ``formal/rqc_power.sby`` (``a_wake``)
+   * - Issue keeps its own registered ready per queue. A queue with 31
+       entries that takes a write and releases its head in the same cycle
+       still has room, but a copy formed from the count alone would stall
+       issue for a cycle, and one formed from the old ready alone would
+       overfill the queue.
+     - High
+     - The copy is ``release | spare | (ready & ~write)``, with ``spare``
+       a queue register meaning at least two entries free, so it equals the
+       queue's own next ready in every case and the depth stays 32.
+     - ``formal/rqc_queue.sby`` (``a_spare``, ``a_ready_ahead``);
+       ``cp_issue``, ``quantum_issue``
+   * - The calibration bank shows each tone frequency a cycle ahead and the
+       receivers register it. A receiver that loaded only on commits would
+       keep a stale frequency after ``rst_n``.
+     - Medium
+     - The receivers' copies load on the bank's load strobe and whenever
+       ``rst_n`` is low, and are reset by ``rst_n`` only, so they keep their
+       value through a core reset as the bank does.
+     - ``formal/rqc_gate_tone.sby``, ``formal/rqc_gate_readout.sby``;
+       ``top_commit``, ``top_reset``
+   * - The host port registers the merged lane memory read data. With five
+       credits a burst of envelope reads would stall every sixth beat.
+     - Low
+     - A fourth read slot and a sixth credit, so bursts keep one beat a
+       cycle. A single envelope or weight read returns one cycle later, and
+       the specification says so.
+     - ``host_port``: burst_throughput
+
+Three-state discrimination
+--------------------------
+
+Release 1.2 lets each readout tone classify a window into state 0, 1 or 2
+and carries the state through results, records, conditions and the
+statistics. The plan was reviewed against the requirements and the release
+1.1 specification, and these two cases broke it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - In ternary mode with COUNT = 10 (or 7), a shot with qubit 9 in state
+       1 gives bin 3^9 = 19,683, which a 10-bit bin number folds onto a real
+       outcome. A HIST_CFG write while shots are in the bin pipeline can also
+       give one shot two settings.
+     - Medium
+     - In ternary mode a COUNT above 6 acts as 6, so no bin passes 728. The
+       mode, SEL and COUNT are taken together once per shot where the bin
+       pipeline starts.
+     - ``results_ternary``: ternary_count_above_six,
+       binary_to_ternary_while_shots_close
+   * - E3 formed as a shift of the summed products is not E1 + E2. With
+       ``cos1 = 1``, ``sin1 = 0``, ``cos2 = 0``, ``sin2 = -1``, both
+       thresholds 0 and ``(I, Q) = (-1, 32,769)``, E1 = -1 and E2 = 1, so
+       E3 = 0 is a tie that goes to state 0, but the shifted sum gives 1 and
+       state 2.
+     - Medium
+     - E3 is the sum of the two lines after each line's own shift, in full
+       width, formed with the decision in one more discriminator stage in the
+       spare cycles W + 4 and W + 5, so the state is seen at W + 10 as the
+       release 1.1 bit was.
+     - ``readout_three_state``: tie_lines
