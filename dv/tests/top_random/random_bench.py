@@ -4,6 +4,7 @@ import copy
 import os
 import random
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
@@ -44,6 +45,10 @@ REFUSE_MARGIN = 150
 WATCHDOG_US_PER_PROGRAM = 60
 # FILTER_SETTLING is compared with the model's state this many cycles either side of the read
 SETTLING_MARGIN = 8
+# RANDOM_STATES=1 gives a block three-state cases unless its test says otherwise
+STATES = os.environ.get("RANDOM_STATES", "") == "1"
+RESULT_FIELDS = 0xFF07
+RESULT_FIELDS_LEAKED = 0xFF0F
 
 
 def program_seeds(count, first):
@@ -63,13 +68,14 @@ class PatternBridge:
 class RandomBlock:
     """The block on its pins across a series of random programs, with rst_n between them."""
 
-    def __init__(self, dut, seed, faults):
+    def __init__(self, dut, seed, faults, three_state=None):
         self.dut = dut
         self.bench = TopBench(dut)
         self.host = self.bench.host
         self.faults = faults
         self.log = dut._log
-        self.memories = generator.random_memories(seed)
+        self.three_state = STATES if three_state is None else three_state
+        self.memories = generator.random_memories(seed, self.three_state)
         self.scratchpad = [random.Random(seed).randrange(1 << 32) for _ in range(1024)]
         self.started = False
         self.result_reads = []
@@ -134,12 +140,15 @@ class RandomBlock:
             held = [0] * len(masks) if follow == "core_reset" else masks
             options["previous"] = (self.last_case, held, masks)
             state = self.model if follow == "run" else None
+        if self.three_state:
+            options["three_state"] = True
         case, attempt = generator.settled_case(seed, self.memories, self.scratchpad, TIGHT_MARGIN, state=state, **options)
         case.follow = follow
+        states = f", three-state tones {sorted(case.adc.points)}" if self.three_state else ""
         self.log.info(
             f"seed {seed}: candidate {attempt}, {len(case.setup.program)} words, "
             f"{case.windows} windows at most, {'after ' + follow if follow else 'after rst_n'}, "
-            f"blocks {' '.join(case.blocks)}"
+            f"blocks {' '.join(case.blocks)}{states}"
         )
         return case
 
@@ -153,6 +162,10 @@ class RandomBlock:
             if entry.to_bytes() != bytes(32):
                 await host.write(hostlib.OPTABLE + 32 * opcode, entry.to_bytes())
         await host.load_calibration(setup.calibration)
+        if self.three_state:
+            words = setup.calibration.three_state_words()
+            for offset in sorted(words):
+                await host.write64(hostlib.CAL_SHADOW + offset, words[offset])
         await host.set_csr(hostlib.START_PC, setup.start_pc)
         await host.set_csr(hostlib.RECORD_CFG, setup.record_reserve)
         version = await host.commit()
@@ -258,7 +271,15 @@ class RandomBlock:
 
         faults.check("VERSION", readback["version"], case.setup.version)
         self.compare_settling(expected, readback, faults)
-        words = compare_registers(expected, readback, faults, extra_errors)
+        if self.three_state:
+            # compare_registers leaves the leaked bit out of RESULT, so it sees the model's without it
+            for qubit in range(16):
+                faults.check(f"RESULT[{qubit}] with the leaked bit", readback["results"][qubit] & RESULT_FIELDS_LEAKED,
+                             expected.registers[qubit])
+            words = compare_registers(replace(expected, registers=[value & RESULT_FIELDS for value in expected.registers]),
+                                      readback, faults, extra_errors)
+        else:
+            words = compare_registers(expected, readback, faults, extra_errors)
 
         records = [Record.decode(value) for value in list(popped) + readback["records"]]
         held = len(readback["records"])
@@ -456,7 +477,8 @@ async def host_traffic(block, case, cursor):
                 faults.add(f"{label}: TIMEBASE 0x{value:x} outside bench cycles {before} to {after}")
         elif action < 0.35:
             qubit = rng.randrange(16)
-            reads.append((qubit, await host.read64(hostlib.RESULTS + 8 * qubit) & 0xFF07))
+            fields = RESULT_FIELDS_LEAKED if block.three_state else RESULT_FIELDS
+            reads.append((qubit, await host.read64(hostlib.RESULTS + 8 * qubit) & fields))
         elif action < 0.5:
             # Only this loop pops, so a record counted here stays at the head until RECORD_HI is read
             held = await host.read64(hostlib.RESULTS + hostlib.RECORD_COUNT) & 0x3F

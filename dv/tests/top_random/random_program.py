@@ -12,6 +12,7 @@ from flux_filters import random_setting, set_filter, setup_version  # noqa: E402
 from rqc_model import asm, dsp  # noqa: E402
 from rqc_model.asm import OpEntry  # noqa: E402
 from rqc_model.device import pack_adc_word  # noqa: E402
+from rqc_model.three_state import lines_from_centroids  # noqa: E402
 from rqc_model.top import Calibration, Setup, TopModel  # noqa: E402
 
 # Loaded part of each lane memory, which every pulse and window stays inside
@@ -54,6 +55,29 @@ ILLEGAL_WORD = 0x0E << 26
 # many; the rest keep the filter disabled
 FILTERED_CHANNELS = (0, 4)
 
+# Three-state cases, all drawn from generators of their own. Each readout
+# tone is in three-state mode with these odds, and its qubit answers on the
+# feedline with one of three readout points that makes an equilateral
+# triangle about a small offset from zero. The state changes every slot of
+# 64 cycles and is 2 with the leakage probability.
+THREE_STATE_SHARE = 0.75
+STATE_PATTERN_LEVEL = 700
+STATE_RADIUS = 250
+STATE_OFFSET = 0.25
+STATE_SLOT_SAMPLES = 256
+LEAKAGE = 0.45
+# Weights of a three-state block: random magnitudes at one angle per tone, so
+# the readout points keep their shape in every window
+STATE_WEIGHTS = (3000, 8000)
+# Second lines drawn at random instead of from the points, and their thresholds
+RANDOM_LINES = 0.2
+RANDOM_THRESHOLD = 60000
+# Window length for which the lines are placed, in samples
+STATE_WINDOW = 56
+# COND_SET of each opcode, mostly sets with state 2; 3 is reserved and gives {1}
+COND_SETS = (0, 1, 1, 2, 2, 3)
+ADC_LIMIT = (1 << (dsp.ADC_W - 1)) - 1
+
 
 @dataclass
 class Case:
@@ -92,6 +116,45 @@ class PatternAdc:
 
     def words(self, timebase_cycle):
         return [pack_adc_word(self.samples(timebase_cycle, line)) for line in range(2)]
+
+
+class StatePatternAdc(PatternAdc):
+    """The seeded pattern plus the readout point of every three-state tone's qubit, in step with its readout drive.
+
+    A qubit's state is drawn for each slot of STATE_SLOT_SAMPLES from the
+    pattern's seed, so the samples stay a function of the timebase alone.
+    The point turns with the readout-drive phase, which is zero at the SYNC
+    that ``sync_time`` names, so a window accumulates it whatever its time.
+    """
+
+    def __init__(self, seed, freq, points, sync_time, leakage=LEAKAGE, level=STATE_PATTERN_LEVEL):
+        super().__init__(seed, level)
+        self.freq = dict(freq)
+        self.points = dict(points)
+        self.sync_time = sync_time
+        self.leakage = leakage
+
+    def state(self, qubit, slot):
+        draw = (_mix(self.seed * 0xD6E8FEB86659FD93 + 977 * slot + qubit) >> 11) / float(1 << 53)
+        if draw < self.leakage:
+            return 2
+        return int(draw < self.leakage + (1 - self.leakage) / 2)
+
+    def samples(self, timebase_cycle, line):
+        samples = [complex(i, q) for i, q in super().samples(timebase_cycle, line)]
+        time = 4 * timebase_cycle - self.sync_time
+        for qubit, points in self.points.items():
+            if qubit // 8 != line:
+                continue
+            point = points[self.state(qubit, time // STATE_SLOT_SAMPLES)]
+            for k in range(4):
+                phase = self.freq[qubit] * (time + k) % (1 << 32)
+                samples[k] += point * complex(math.cos(2 * math.pi * phase / 2**32), math.sin(2 * math.pi * phase / 2**32))
+        return [(_clip(sample.real), _clip(sample.imag)) for sample in samples]
+
+
+def _clip(value):
+    return max(-ADC_LIMIT - 1, min(ADC_LIMIT, int(math.floor(value + 0.5))))
 
 
 def _mix(value):
@@ -188,7 +251,8 @@ class Memories:
     weights: dict
 
 
-def random_memories(seed):
+def random_memories(seed, three_state=False):
+    """Lane memories of a block; a three-state block replaces the weights from a generator of its own."""
     rng = random.Random(seed)
     tone_envelopes = {tone: _complex_envelope(rng, TONE_SAMPLES, 7000) for tone in range(16)}
     tone_envelopes.update({16 + qubit: _complex_envelope(rng, TONE_SAMPLES, 3500) for qubit in range(16)})
@@ -201,7 +265,58 @@ def random_memories(seed):
         + [(0, 0)] * (dsp.WEIGHT_SAMPLES - WEIGHT_SAMPLES)
         for qubit in range(16)
     }
+    if three_state:
+        weights = _state_weights(random.Random(f"{seed}-weights"))
     return Memories(tone_envelopes, flux_envelopes, weights)
+
+
+def _state_weights(rng):
+    weights = {}
+    for qubit in range(16):
+        angle = rng.uniform(0, 2 * math.pi)
+        magnitudes = [rng.randint(*STATE_WEIGHTS) for _ in range(WEIGHT_SAMPLES)]
+        weights[qubit] = [(int(round(a * math.cos(angle))), int(round(a * math.sin(angle)))) for a in magnitudes]
+        weights[qubit] += [(0, 0)] * (dsp.WEIGHT_SAMPLES - WEIGHT_SAMPLES)
+    return weights
+
+
+def _three_state(cal, memories, rng):
+    """Three-state mode, readout points and lines on a random set of tones; returns {qubit: points}.
+
+    The lines come from the points as the window accumulates them, through
+    the tone's mean weight, or now and then at random.
+    """
+    points = {}
+    for qubit in range(16):
+        if rng.random() >= THREE_STATE_SHARE:
+            continue
+        turn = rng.uniform(0, 2 * math.pi)
+        centre = STATE_OFFSET * STATE_RADIUS * complex(math.cos(rng.uniform(0, 2 * math.pi)),
+                                                       math.sin(rng.uniform(0, 2 * math.pi)))
+        points[qubit] = tuple(centre + STATE_RADIUS * complex(math.cos(turn + 2 * math.pi * k / 3),
+                                                              math.sin(turn + 2 * math.pi * k / 3))
+                              for k in range(3))
+        weights = memories.weights[qubit][:WEIGHT_SAMPLES]
+        mean = complex(sum(i for i, _ in weights), sum(q for _, q in weights)) / len(weights)
+        centroids = [point * mean * STATE_WINDOW / 2.0**9 for point in points[qubit]]
+        first, second = lines_from_centroids(centroids)
+        if rng.random() < RANDOM_LINES:
+            angle = rng.uniform(0, 2 * math.pi)
+            second = (int(round(32767 * math.cos(angle))), int(round(32767 * math.sin(angle))),
+                      rng.randint(-RANDOM_THRESHOLD, RANDOM_THRESHOLD))
+        cal.disc_cos[qubit], cal.disc_sin[qubit], cal.disc_thr[qubit] = (first[0] & 0xFFFF, first[1] & 0xFFFF,
+                                                                         first[2] & 0xFFFFFFFF)
+        cal.disc2_cos[qubit], cal.disc2_sin[qubit], cal.disc2_thr[qubit] = (second[0] & 0xFFFF, second[1] & 0xFFFF,
+                                                                            second[2] & 0xFFFFFFFF)
+        cal.disc_mode[qubit] = 1
+    return points
+
+
+def _state_sets(table, rng):
+    """A COND_SET on every entry that has pulses or phase updates."""
+    for entry in table:
+        if entry.xy_pulse_en or entry.xy_phase_en or entry.flux_en or entry.ro_en:
+            entry.cond_set = rng.choice(COND_SETS)
 
 
 def op_duration(entry):
@@ -224,8 +339,10 @@ def op_duration(entry):
 class ProgramBuilder:
     """Writes a program block by block and keeps an estimate of the issue lead."""
 
-    def __init__(self, rng, table, rebase=False):
+    def __init__(self, rng, table, rebase=False, states=None):
         self.rng = rng
+        # A three-state case's own generator, None otherwise
+        self.states = states
         self.table = table
         self.rebase = rebase
         self.lines = []
@@ -451,7 +568,9 @@ class ProgramBuilder:
             self.bundle([(rng.choice(XY_OPS), 1 << rng.randrange(16))], gap=rng.randint(0, 8), conditional=False)
         self.reach(LEAD_MIN + 8)
         skip = self.label()
-        self.emit(f"ANDI r{SCRATCH}, r{FETCHED}, 1")
+        # a three-state case branches on state 1, on state 2 or on either
+        bits = 1 if self.states is None else self.states.choice((1, 8, 9))
+        self.emit(f"ANDI r{SCRATCH}, r{FETCHED}, {bits}")
         self.emit(f"{rng.choice(('BEQ', 'BNE'))} r{SCRATCH}, r0, {skip}", 3)
         spacing = self.since_window
         self.bundle([(rng.choice(XY_OPS), 1 << qubit)], gap=rng.randint(0, 12), conditional=False)
@@ -556,7 +675,8 @@ def random_program(rng, builder, blocks, weights=BLOCKS, hold=0):
     builder.finish()
 
 
-def generate(seed, memories, scratchpad, blocks=None, weights=BLOCKS, rebase=False, hold=0, previous=None):
+def generate(seed, memories, scratchpad, blocks=None, weights=BLOCKS, rebase=False, hold=0, previous=None,
+             three_state=False):
     """One random case over ``memories``, starting from ``scratchpad`` (1,024 words).
 
     With ``hold`` the program ends by fetching a measurement that lies at
@@ -564,17 +684,24 @@ def generate(seed, memories, scratchpad, blocks=None, weights=BLOCKS, rebase=Fal
     With ``previous`` (a case, the mask registers the block holds at RUN and
     those it held before any core reset) the case runs after that case without
     rst_n, with its opcode table and calibration, and starts with an operation
-    through a mask register the earlier program wrote.
+    through a mask register the earlier program wrote. With ``three_state``
+    the case also draws, each from a generator of its own, three-state tones
+    with their readout points on the feedlines and COND_SET of every opcode;
+    a following case keeps those of the case before it.
     """
     rng = random.Random(seed)
+    states = random.Random(f"{seed}-states") if three_state else None
     if previous is None:
-        builder = ProgramBuilder(rng, _opcode_table(rng), rebase=rebase)
+        builder = ProgramBuilder(rng, _opcode_table(rng), rebase=rebase, states=states)
         calibration = _calibration(rng)
         # a stream of its own, so the filters leave the rest of the case as it was
         _filters(calibration, random.Random(f"{seed}-filters"))
+        if three_state:
+            points = _three_state(calibration, memories, states)
+            _state_sets(builder.table, states)
     else:
         before, held, carried = previous
-        builder = ProgramBuilder(rng, before.setup.opcode_table, rebase=rebase)
+        builder = ProgramBuilder(rng, before.setup.opcode_table, rebase=rebase, states=states)
         builder.masks = list(held)
         builder.carried = list(carried)
         calibration = before.setup.calibration
@@ -591,7 +718,16 @@ def generate(seed, memories, scratchpad, blocks=None, weights=BLOCKS, rebase=Fal
         version=setup_version(calibration),
     )
     epoch = rng.randrange(1 << 40) & ~3
-    return Case(seed, setup, source, PatternAdc(seed), epoch, builder.windows, builder.blocks, rebase)
+    adc = PatternAdc(seed)
+    if three_state:
+        # a following case runs on the SYNC of the first case of its chain
+        if previous is None:
+            sync_time = epoch
+        else:
+            points, sync_time = previous[0].adc.points, previous[0].adc.sync_time
+        freq = {qubit: calibration.tone_freq[16 + qubit] for qubit in points}
+        adc = StatePatternAdc(seed, freq, points, sync_time)
+    return Case(seed, setup, source, adc, epoch, builder.windows, builder.blocks, rebase)
 
 
 def settled(case, tight_margin, offsets=(64, 101, 157), state=None):

@@ -8,6 +8,13 @@ top_random_host_FILES := $(top_random_FILES)
 top_random_host_MODULE := test_top_random_host
 top_random_host_TIMEOUT := 1800
 
+# Random programs with three-state tones, state sets and leakage on the feedlines
+TESTS += top_random_states
+top_random_states_TOP := rqc_top
+top_random_states_FILES := $(top_random_FILES)
+top_random_states_MODULE := test_top_random_states
+top_random_states_TIMEOUT := 1800
+
 # Long runs outside CI go in pieces, each a run of its own in
 # $(BUILD)/long/NAME/shard-N, with at most SHARDS of them at once, and are
 # checked together at the end.
@@ -32,8 +39,10 @@ run_shards = rm -rf $(BUILD)/long/$(1); \
 	wait; \
 	$(CHECK_RESULTS) $(BUILD)/long/$(1)/shard-*/test/$(2)/$(SIM)
 
-# More random programs: make test-random-long SEEDS=200
+# More random programs: make test-random-long SEEDS=200, and the same seeds
+# as three-state cases with RANDOM_STATES=1
 SEEDS ?= 200
+RANDOM_STATES ?=
 .PHONY: test-random-long
 test-random-long: $(VENV)/.installed
-	@$(call run_shards,random,top_random,random_programs,$(SEEDS),,RANDOM_FIRST_SEED=$$first RANDOM_PROGRAMS=$$count,top_random_TIMEOUT=36000)
+	@$(call run_shards,random,top_random,random_programs,$(SEEDS),,RANDOM_FIRST_SEED=$$first RANDOM_PROGRAMS=$$count RANDOM_STATES=$(RANDOM_STATES),top_random_TIMEOUT=36000)

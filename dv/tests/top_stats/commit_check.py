@@ -27,6 +27,13 @@ FLUX_LENGTH = 16
 # Channels whose filter registers one version writes
 FILTER_WRITES = (0, 3)
 DISABLED = (0, (0,) * TAPS, ((0, 0),) * SECTIONS)
+# A three-state version puts each readout tone in three-state mode with these
+# odds and draws its second line. Windows accumulate about 2.6e5 from a
+# readout point, so thresholds of that size move where each point falls.
+THREE_STATE_SHARE = 0.6
+SECOND_THRESHOLD = 1 << 18
+DISC_MODE = 0x610
+DISC2 = 0x680
 
 
 def flux_envelope():
@@ -68,6 +75,9 @@ class Version:
     # Every channel's filter as the shadow copy holds it, and the channels whose registers this version writes
     filters: list = field(default_factory=lambda: [DISABLED] * 16)
     written: int = 0
+    # Three-state mode and second line per readout tone, empty in a release 1.1 version
+    disc_mode: dict = field(default_factory=dict)
+    disc2: dict = field(default_factory=dict)
 
     def apply_filters(self, calibration):
         for channel, (enable, taps, sections) in enumerate(self.filters):
@@ -82,6 +92,10 @@ class Version:
             words[8 * tone] = self.tone_freq[tone] | self.tone_amp[tone] << 32
         for qubit, (cos, sin, threshold) in self.disc.items():
             words[0x180 + 8 * qubit] = (cos & 0xFFFF) | (sin & 0xFFFF) << 16 | (threshold & 0xFFFFFFFF) << 32
+        if self.disc_mode:
+            words[DISC_MODE] = sum(mode << qubit for qubit, mode in self.disc_mode.items())
+        for qubit, (cos, sin, threshold) in self.disc2.items():
+            words[DISC2 + 8 * qubit] = (cos & 0xFFFF) | (sin & 0xFFFF) << 16 | (threshold & 0xFFFFFFFF) << 32
         calibration = Calibration()
         self.apply_filters(calibration)
         for channel in range(16):
@@ -113,11 +127,13 @@ def frequency_word(cycles_per_sample):
     return int(round(cycles_per_sample * 2**32)) & 0xFFFFFFFF
 
 
-def random_version(rng, number, previous=None, pulsed=range(16)):
+def random_version(rng, number, previous=None, pulsed=range(16), states=None):
     """Values far enough from the previous version's that a pulse tells them apart.
 
     The filters written are mostly those of ``pulsed`` channels, whose tails
-    can still run when the commit comes.
+    can still run when the commit comes. With ``states``, a generator of its
+    own, the version also draws the mode and second line of the readout
+    tones, so the draws from ``rng`` are those of a version without them.
     """
     version = Version(number)
     for tone in range(16):
@@ -160,10 +176,24 @@ def random_version(rng, number, previous=None, pulsed=range(16)):
         for channel in pulsed:
             version.filters[channel] = filter_setting(rng, enabled=True)
             version.written |= 1 << channel
-        return version
-    version.filters = list(previous.filters)
-    for _ in range(rng.randint(*FILTER_WRITES)):
-        channel = rng.choice(list(pulsed)) if rng.random() < 0.7 else rng.randrange(16)
-        version.filters[channel] = filter_setting(rng)
-        version.written |= 1 << channel
+    else:
+        version.filters = list(previous.filters)
+        for _ in range(rng.randint(*FILTER_WRITES)):
+            channel = rng.choice(list(pulsed)) if rng.random() < 0.7 else rng.randrange(16)
+            version.filters[channel] = filter_setting(rng)
+            version.written |= 1 << channel
+    if states is not None:
+        draw_three_state(states, version)
     return version
+
+
+def draw_three_state(rng, version):
+    """Mode and a new second line for each readout tone, the line at any angle."""
+    for qubit in READOUT_QUBITS:
+        version.disc_mode[qubit] = int(rng.random() < THREE_STATE_SHARE)
+        angle = rng.uniform(0, 2 * math.pi)
+        version.disc2[qubit] = (
+            int(round(32767 * math.cos(angle))),
+            int(round(32767 * math.sin(angle))),
+            rng.randint(-SECOND_THRESHOLD, SECOND_THRESHOLD),
+        )

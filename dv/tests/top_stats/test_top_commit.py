@@ -90,6 +90,11 @@ UNWAITED_SHARE = 0.5
 WATCH_INTERVAL = 8
 # COPY_BUSY is set from S + 1 and the opcode table copy takes 256 cycles
 COPY_BUSY_CYCLES = 250
+# With three-state versions, this share of the commits to a running program
+# is written half way through a window, about four cycles after the CTRL
+# write is sent
+MID_WINDOW_SHARE = 0.5
+MID_WINDOW_LEAD = 4
 
 
 def commit_program(rng):
@@ -129,6 +134,12 @@ def base_calibration(version):
         calibration.disc_cos[qubit] = cos & 0xFFFF
         calibration.disc_sin[qubit] = sin & 0xFFFF
         calibration.disc_thr[qubit] = threshold & 0xFFFFFFFF
+    for qubit, mode in version.disc_mode.items():
+        calibration.disc_mode[qubit] = mode
+    for qubit, (cos, sin, threshold) in version.disc2.items():
+        calibration.disc2_cos[qubit] = cos & 0xFFFF
+        calibration.disc2_sin[qubit] = sin & 0xFFFF
+        calibration.disc2_thr[qubit] = threshold & 0xFFFFFFFF
     return calibration
 
 
@@ -181,6 +192,10 @@ class CommitBench(Block):
         self.planned_between = 0
         self.copy_reads = []
         self.unwaited = []
+        # Three-state versions draw from a generator of their own, None in release 1.1 runs
+        self.states = None
+        # (version, bench cycle the COMMIT was sent in, bench cycle it was done in, aimed at a window)
+        self.running_requests = []
 
     async def write_version(self, version):
         words = version.register_words()
@@ -358,7 +373,7 @@ class CommitBench(Block):
     async def one_commit(self, rng, number, mode):
         """New shadow values, a random wait and a commit in ``mode``; returns the mode taken and the copies."""
         previous = self.versions[number - 1]
-        version = random_version(rng, number, previous, self.pulsed)
+        version = random_version(rng, number, previous, self.pulsed, states=self.states)
         wait = True
         if mode in ("stopped", "halted"):
             wait = self.settle_wait()
@@ -386,8 +401,13 @@ class CommitBench(Block):
             self.requests.append((number, self.bench.cycle))
             self.between.append((await self.commit_write_cycle(), number, wait))
         else:
+            aimed = False
+            if self.states is not None and self.states.random() < MID_WINDOW_SHARE:
+                aimed = await self.wait_mid_window()
             self.requests.append((number, self.bench.cycle))
+            sent = self.bench.cycle
             await self.host.set_csr(hostlib.CTRL, hostlib.CTRL_COMMIT)
+            self.running_requests.append((number, sent, self.bench.cycle, aimed))
         steps = 1
         self.versions[number] = version
         if mode == "copy":
@@ -412,6 +432,24 @@ class CommitBench(Block):
             await self.start_run()
         return mode, steps
 
+    async def wait_mid_window(self, limit=64):
+        """Wait until the CTRL write sent next lands half way through the window of the shot in progress.
+
+        The window of the shot after a boundary starts WINDOW_OFFSET samples
+        after the cursor that REBASE shows for it. Returns False when no
+        such window came within ``limit`` reads of REBASE.
+        """
+        bench = self.bench
+        for _ in range(limit):
+            _, cursor = await self.rebase()
+            middle = ((cursor + WINDOW_OFFSET) >> 2) + WINDOW_LENGTH // 8 - MID_WINDOW_LEAD
+            now = bench.timebase_cycle(bench.cycle)
+            if now <= middle:
+                await ClockCycles(self.dut.clk, middle - now)
+                return True
+            await ClockCycles(self.dut.clk, 4)
+        return False
+
 
 def active_versions(reads, bench, time):
     """Versions that can be active at sample ``time``: from the last read before it to the first after it."""
@@ -425,10 +463,23 @@ def active_versions(reads, bench, time):
 @cocotb.test(timeout_time=WATCHDOG_US_PER_COMMIT * COMMITS + 200, timeout_unit="us")
 async def random_commits(dut):
     """Random shadow values committed at random moments; every DAC word and record checked against the model."""
+    block = await commit_run(dut)
+    block.faults.finish()
+
+
+async def commit_run(dut, states=False, observe=None):
+    """The random commits; returns the bench with its faults, which the caller finishes.
+
+    With ``states`` every version also draws the readout tones' mode and
+    second line from a generator of its own, and ``observe(model)`` sees
+    the model before it runs.
+    """
     rng = random.Random(f"{SEED}-commits")
     block = CommitBench(dut)
+    if states:
+        block.states = random.Random(f"{SEED}-states")
     program, block.pulsed = commit_program(rng)
-    first = random_version(rng, FIRST_VERSION, pulsed=block.pulsed)
+    first = random_version(rng, FIRST_VERSION, pulsed=block.pulsed, states=block.states)
     await block.bring_up(program, first)
     await block.start_run()
     popper = cocotb.start_soon(block.pop_records())
@@ -452,8 +503,8 @@ async def random_commits(dut):
     last = block.bench.cycle
     dut._log.info(f"{block.copies} copies, modes {modes}, {len(block.runs)} runs, {len(block.records)} records")
 
-    check_commits(block, program, last)
-    block.faults.finish()
+    check_commits(block, program, last, observe)
+    return block
 
 
 class CommitPlan:
@@ -573,10 +624,12 @@ def commit_setup(block, program):
                  flux_envelopes={channel: flux for channel in range(16)}, weights=weights, version=FIRST_VERSION)
 
 
-def check_commits(block, program, last):
+def check_commits(block, program, last, observe=None):
     bench = block.bench
     faults = block.faults
     model = TopModel(commit_setup(block, program), adc=adc_source(bench), sync_cycle=bench.epoch >> 2)
+    if observe is not None:
+        observe(model)
     plan = CommitPlan(block)
     plans = plan.place(model)
     uncertain = []
