@@ -753,4 +753,6 @@ statistics. The plan was reviewed against the requirements and the release
        width, formed with the decision in one more discriminator stage in the
        spare cycles W + 4 and W + 5, so the state is seen at W + 10 as the
        release 1.1 bit was.
-     - ``readout_three_state``: tie_lines
+     - ``readout_three_state``: tie_lines; ``top_latency_states``:
+       state_sets_at_deadline (``W + 20`` plays and ``W + 19`` is unresolved
+       on three-state tones)

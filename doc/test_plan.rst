@@ -1461,3 +1461,50 @@ that span.
    * - STOP, an honoured SYNC and the HALT of a second program while two tails
        ring leave the tails unchanged
      - ``top_filter: stop_sync_and_halt_while_settling``
+
+Three-state discrimination at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level benches of three-state discrimination drive the ADC buses from
+the three-level device model, which swaps states 0 and 1 on a pi pulse at the
+qubit's frequency and states 1 and 2 on a pi pulse whose envelope turns at the
+anharmonicity, returns one of three readout points with Gaussian noise, and
+can leak on a pi pulse from a fixed seed. Every readout tone gets its lines
+from the model's centroid routine. Every DAC word, record (leaked bits
+included), the whole RESULT word, FMR, LANE_CNT and every snapshot word are
+compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test cases
+   * - Leakage-aware active reset on all 16 qubits: random states 0, 1 and 2,
+       a conditional pi pulse on state 1 and a pair on state 2 at ``W + 20``,
+       by a named qubit and by own-qubit conditionals with uneven
+       measurement counts, and every qubit reads state 0 again
+     - ``top_states: leakage_reset_named``, ``leakage_reset_own_uneven``
+   * - Every COND_SET, both polarities and states 0, 1 and 2 on both
+       feedlines: ``W + 20`` plays or is muted by the rule, ``W + 19`` is
+       unresolved
+     - ``top_latency_states: state_sets_at_deadline``
+   * - FMR and a branch on the leaked bit, on time at 48 cycles for all three
+       states
+     - ``top_latency_states: branch_on_leaked_bit``
+   * - Commits that switch tones between two and three states and move the
+       second line, mid-window and at shot boundaries, every record checked
+       against the registers of its version
+     - ``top_commit_states: three_state_commits``
+   * - Snapshots while a leaking program runs: excited and leaked counts and
+       the ternary histogram, with HIST_CFG changed between binary and
+       ternary
+     - ``top_stats_states: leaked_shots_and_ternary_histogram``
+   * - A core reset and ``rst_n`` in mid-window with three-state tones, an
+       access in the first cycle after each, DISC_MODE and DISC2 kept through
+       the core reset and cleared by ``rst_n``
+     - ``top_reset_states: core_reset_keeps_three_state``,
+       ``rst_n_clears_three_state``
+   * - Random programs with three-state tones, every COND_SET and leakage
+     - ``top_random_states: random_three_state_programs``
+   * - Idle activity with every readout tone in three-state mode
+     - ``top_power_states: idle_activity_three_state``
