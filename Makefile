@@ -313,8 +313,9 @@ rqc_top_KEEP := $(UNITS)
 SYNTH_PARAMS ?=
 
 # The full design is built on one thread, which peaked at 17.7 GB in 58.6
-# minutes on the release 1.1 RTL. An earlier run on two threads had passed
-# 13 GB when it was stopped.
+# minutes on the release 1.1 RTL and at 17.2 GB in 33.5 minutes, with the
+# machine otherwise quiet, after its boundary paths were moved. An earlier
+# run on two threads had passed 13 GB when it was stopped.
 rqc_top_THREADS := 1
 
 PNR_UNITS ?= rqc_host_port rqc_calib_bank rqc_classical rqc_quantum_issue \
