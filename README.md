@@ -34,9 +34,9 @@ interrupt.
                                ^ ADC        v DAC        v DAC
 ```
 
-## Release 1.1
+## Release 1.1 and the work since
 
-This is release 1.1 of the block. It adds one feature to release 1.0: a
+The last release of the block is release 1.1. It adds one feature to release 1.0: a
 predistortion filter at the end of every flux channel, which undoes the
 exponential tails and short ringing of the flux wiring so that a pulse
 reaches the qubit as programmed. Each filter has eight FIR taps and four
@@ -66,6 +66,29 @@ specification. Its known limits are listed under Known issues, and none of
 them is a data fault or a hang that a program keeping the specification's
 rules can meet.
 
+Since release 1.1 the main line holds two more pieces of work, which are not
+a release yet:
+
+- The paths between units that missed the clock in the full-size synthesis
+  of release 1.1 now start at a register in their receiver. The timeline
+  hands the power manager the wake a cycle early, issue keeps a registered
+  copy of every queue ready, the host port registers the lane memory read
+  data (an envelope or weight read now returns one cycle later), and the
+  tone frequencies, the SYNC accumulator clear and the readout's record
+  flags are shown a cycle ahead and registered where they are used. No pin
+  cycle moved. The full-size estimate still misses 360 MHz by 43 ps, on
+  other paths between units that are listed under Known issues.
+- Three-state discrimination for leakage, planned as release 1.2. Each
+  readout tone has a mode and a second discriminator line, and in
+  three-state mode it classifies a window into state 0, 1 or 2. The state
+  reaches the result registers and FMR (a leaked bit beside the result
+  bit), the records (a leaked bit per tone), conditions (a state set per
+  opcode), per-qubit leaked counts and a ternary histogram. A tone in
+  two-state mode, the reset mode, behaves exactly as in release 1.1. The
+  feature is specified, built into every unit it touches and tested at unit
+  and top level. Its closure on a frozen RTL (full-size synthesis, the
+  gate-level runs and the full long runs) has not been done.
+
 ## Features
 
 - AXI4 slave with INCR, FIXED and WRAP bursts up to 256 beats, narrow
@@ -81,8 +104,9 @@ rules can meet.
   splitting, record credits and a REBASE register that reports the cursor
   each shot boundary sets.
 - 48-bit sample-accurate timebase with SYNC to a programmed epoch, 24 queues of
-  32 events, arm stages that decide conditions at a fixed deadline, and a late
-  rule that mutes rather than delays.
+  32 events, arm stages that decide conditions at a fixed deadline against
+  the qubit's state and the opcode's state set ({1}, {2} or {1, 2}), and a
+  late rule that mutes rather than delays.
 - Tone synthesis with never-stopping 32-bit phase accumulators, exact
   virtual-Z updates, two-bank envelope playback with flat tops, and one
   rounding after the tone sum.
@@ -97,15 +121,18 @@ rules can meet.
   holds the routine that turns a measured line's amplitudes and time
   constants into taps, poles and gains.
 - Readout of two feedlines of eight tones with weighted kernels, windows of 32
-  to 4,096 samples and rotate-and-threshold discrimination. A late window
+  to 4,096 samples and rotate-and-threshold discrimination into two states,
+  or with a second line into three (0, 1 and the leaked state 2), decided in
+  full width with ties to the lower state, in the same cycle as two. A late window
   never runs late: it reports muted, in window order, with its queued time.
 - Result registers, a shot-record FIFO with timestamps and calibration
   versions, credits that keep records from being lost and a count of the
   records dropped without one. Every window counts in the shot that line
   order gives it, carried with the window as a shot parity, and the record of
   a window on several tones holds every tone's bit and flags.
-- Shot accumulation: per-qubit excited counts, a 1,024-bin histogram over up
-  to ten chosen qubits and per-tone IQ sums, read as snapshots that cover
+- Shot accumulation: per-qubit excited and leaked counts, a 1,024-bin
+  histogram over up to ten chosen qubits (or, in ternary mode, 729 bins over
+  up to six) and per-tone IQ sums, read as snapshots that cover
   whole shots while the program runs. Every statistic covers exactly the
   counted shots: a feedline that runs ahead keeps its shots' IQ banks in a
   lead queue until the other feedline closes them, so a core reset leaves no
@@ -157,7 +184,7 @@ values, together with the reference model's own tests, and closes with
 test, and `make test-verilator-NAME` or `make test SIM=verilator` runs the
 same testbench under Verilator. `make elab` elaborates each top in `ELAB_TOPS`
 with chip rules and fails on any latch outside the clock gate, combinational
-loop, or undriven or multiply driven net. `make coverage` runs the 36 tests
+loop, or undriven or multiply driven net. `make coverage` runs the 50 tests
 that start from a random state again under Verilator and fails below 90% of lines or branches or when a cover
 point of the test plan is not hit. Tests with the same top, sources and
 parameters share one Verilator model. `make formal` runs the proofs in
@@ -166,24 +193,23 @@ decided. `make mutants` applies each one-line fault of
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the one test case
 named in its row; it fails if a fault survives without a written reason.
 
-On the final release 1.1 RTL (5978bc8), `bash .ci/run` on a clean clone with
-an empty HOME passed (430 test cases passed and 0 failed) in 23.8 minutes
-pinned to six cores (131 CPU-minutes)
-and in 64.1 minutes pinned to two cores (126 CPU-minutes), with the two runs
-side by side on one eight-core machine. On the final tree, whose later
-commits change only documents and the regenerated flop table, it passed
-again in 21.6 minutes on all eight cores with nothing else running. CI must
+On b58ec7e, whose RTL is the current one, `bash .ci/run` on a clean clone
+with an empty HOME passed (508 test cases passed and 0 failed) in 27.3
+minutes on all eight cores (155 CPU-minutes), beside a long random run for
+its first eight minutes. It has not been timed on two cores since release
+1.1, where 126 CPU-minutes took 64.1 minutes, so about 80 minutes are
+expected there. CI must
 take under 30 minutes on eight cores and under 90 on two.
 
 Longer runs stay outside CI:
 
 | Target | What it runs | Last run |
 | --- | --- | --- |
-| `make test-random-long SEEDS=200 [SHARDS=n]` | 200 random programs, in up to `n` runs at once | 200 of 200 passed, every compared value equal to the model, on the release 1.0 RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1, and again on d770f74, whose RTL is the final release 1.1 RTL, in 5.7 minutes on three runs at once (17 CPU-minutes, 0.80 GB per run) |
-| `make test-commit-full [SHARDS=n]` | all 2,000 random commits, in pieces of 50, up to `n` at once | 40 of 40 pieces passed on the release 1.0 RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 40 of 40 pieces passed on the final release 1.1 RTL (5978bc8): 2,090 commit copies (903 at a shot boundary of a running program, 319 asked for again during a copy, 188 after STOP, 281 after HALT), 1,509 versions that wrote filter registers, 807 of them asked for while a written channel was still settling, no copy taking a channel whose tail still ran, 509 runs, 98,698 records and 493,546 pulses, every DAC word and record equal to the model, no mixed version; 52.6 minutes on five runs at once (247 CPU-minutes, 0.86 GB per run) |
-| `make flop-domains` | regenerates the flop table of the idle-activity test from the RTL | 2.2 minutes and 2.2 GB on the final release 1.1 RTL (5978bc8) |
-| `make synth` | full-size synthesis and timing of `rqc_top` | 4,871,454 cells on the final release 1.1 RTL (f796089), the layout estimate misses 360 MHz by 48.5 ps; 58.6 minutes on one thread of a shared machine, 17.7 GB at the peak. The first run, on 90a8bc1, missed by 60 ps (see `syn/README.rst`). Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
-| `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | every unit whose RTL changed in release 1.1 passes: flux, the calibration bank, the timeline and results on 90a8bc1 (their sources have not changed since), in one call of 59 minutes and 2.5 GB at the peak on a shared machine; tone synthesis on 90a8bc1, whose tone sources are final, with its equivalence check run alone in 12 minutes and about 15.7 GB; the host port on f796089 in 4.8 minutes and 0.7 GB; the five units whose RTL did not change keep their release 1.0 runs (25 minutes and 4.2 GB); see `syn/README.rst` |
+| `make test-random-long SEEDS=200 [SHARDS=n] [RANDOM_STATES=1]` | 200 random programs, in up to `n` runs at once, with three-state tones, state sets and leakage in every program when `RANDOM_STATES=1` | 200 of 200 passed, every compared value equal to the model, on the release 1.0 RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1, and again on d770f74, whose RTL is the final release 1.1 RTL, in 5.7 minutes on three runs at once (17 CPU-minutes, 0.80 GB per run). With `RANDOM_STATES=1`, 200 of 200 passed on 2bb6d08, whose RTL is that of 15a6bf3, every program with three-state tones, every compared value equal to the model, in 7.5 minutes on three runs at once (0.87 GB per run) |
+| `make test-commit-full [SHARDS=n] [STATES=1]` | all 2,000 random commits, in pieces of 50, up to `n` at once, or with `STATES=1` the commits that switch readout tones between two and three states | 40 of 40 pieces passed on the release 1.0 RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 40 of 40 pieces passed on the final release 1.1 RTL (5978bc8): 2,090 commit copies (903 at a shot boundary of a running program, 319 asked for again during a copy, 188 after STOP, 281 after HALT), 1,509 versions that wrote filter registers, 807 of them asked for while a written channel was still settling, no copy taking a channel whose tail still ran, 509 runs, 98,698 records and 493,546 pulses, every DAC word and record equal to the model, no mixed version; 52.6 minutes on five runs at once (247 CPU-minutes, 0.86 GB per run). The same run now also commits to a stopped or halted block while a written channel still settles (in CI too); a part of 100 commits with it passed on the release 1.1 RTL, and the whole run has not been repeated since. With `STATES=1` only one piece of eight commits has run, on a copy holding the three-state readout just before its commit |
+| `make flop-domains` | regenerates the flop table of the idle-activity tests from the RTL, with a digest of its sources that the tests check | 2.2 minutes and 2.2 GB on the final release 1.1 RTL (5978bc8); made again on the current RTL (15a6bf3), whose flop table counts 488,193 flop bits |
+| `make synth` | full-size synthesis and timing of `rqc_top` | 4,898,926 cells on a5f624b (the release 1.1 RTL with its boundary paths moved), the layout estimate misses 360 MHz by 43.0 ps; 33.5 minutes on one thread, 17.2 GB at the peak. The final release 1.1 RTL (f796089) missed by 48.5 ps in 58.6 minutes and 17.7 GB on a shared machine, and 90a8bc1 by 60 ps. Not run on the three-state RTL. Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
+| `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | the nine units whose RTL changed since release 1.1, in three calls on worktrees of d74ecf7, c28de05 and 15a6bf3 (4.1, 7.6 and 25.9 minutes, 12.5 GB at the peak in the tone synthesis equivalence check): all pass but tone synthesis, 31.5 ps short of setup at the slow corner; classical and flux keep their release 1.0 and 1.1 runs; see `syn/README.rst` |
 | `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the final release 1.1 RTL (d770f74, 629,017 cells), the flux pulse through every tap and section of channel 0's filter (99 flux words changed by the filter, 164 cycles compared); 12.1 minutes in all and 11.0 GB at the peak, on a shared machine. They passed on 90a8bc1 before |
 | `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the final release 1.1 RTL (d770f74, 879,801 cells, 212 cycles of converter words compared with the model) in 13.4 minutes, 15.3 GB at the peak, on a shared machine; release 1.0: 739,792 cells, 11.5 minutes, 12.1 GB |
 | `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | both passed on the release 1.0 netlist of 3,147,830 cells, in one simulation from unknown values (208 and about 11,800 cycles, every converter word, result and record of the Bell-state test against the model), in 7.3 minutes and 21.3 GB at the peak |
@@ -199,20 +225,24 @@ Longer runs stay outside CI:
 | Flux filter settle at the pole limit (time constant 2^15 samples) | within the specification's bound of 102,220 cycles | settled 95,549 cycles after the last changed word | `make test-flux_filter` |
 | Corrected step at the line's output, two modelled distortions per line (up to 5%, 20 ns to 2 us), coefficients from the model's routine | every sample within 0.1% of the step height | 0.0045% at worst (10.25% without the filter) | `make test-top_filter` |
 | Assignment error, 2,000 shots of 32-cycle windows | within binomial bounds of erfc | inside the 99.9% bounds on all 16 tones | `make test-readout` |
-| Idle activity, 20 us with empty queues after a program, every flux filter disabled | at most 3% of datapath flops clocked per cycle | 0.50% of 221,527 datapath flop bits (release 1.0: 0.61% of 176,999); 0.85% of all 478,887 flop bits, every other bit behind a closed gate, on the final release 1.1 RTL with the flop table made from it | `make test-top_power` (`idle_activity`), `make flop-domains` |
-| Idle activity, 20 us from the cycle the queues are empty, right after a flux step on every channel with every filter enabled (two distortions per line, up to 5% and 2 us) | at most 3% of datapath flops clocked per cycle | 1.86% of 221,527 datapath flop bits, reported but not asserted, because how long the tails keep their lanes running depends on the lines; 1.59% of all 478,887 flop bits; 8.44 flux lanes clocked per cycle while their filters settle, 365 datapath bits per settling lane cycle, each lane gated one cycle after its filter settles, on the final release 1.1 RTL | `make test-top_power` (`idle_activity_filters_settling`) |
-| Lane cycles per pulse beyond the pulse, random single-qubit layers on all 16 qubits | at most 8 | 7.80 at worst, counted per cycle that starts pulses | `make test-top_power` |
+| Three-state assignment matrix, 2,000 shots of 32-cycle windows per prepared state | every entry within binomial bounds of the bivariate normal prediction | every entry of all 16 tones' 3 x 3 matrices inside the central 99.99% binomial interval of the prediction for the registered lines and the noise (8,445 of 96,000 windows misassigned), every window's state, I and Q bit-exact to the model, on 15a6bf3 | `make test-readout_assignment` |
+| Idle activity, 20 us with empty queues after a program, every flux filter disabled | at most 3% of datapath flops clocked per cycle | 0.50% of 221,527 datapath flop bits (release 1.0: 0.61% of 176,999); 0.85% of all 478,887 flop bits, every other bit behind a closed gate, on the final release 1.1 RTL with the flop table made from it. On the current RTL with three-state discrimination (15a6bf3): 0.49% of 226,285 datapath flop bits, 0.85% of all 488,193, and 0.49% with every readout tone in three-state mode | `make test-top_power` (`idle_activity`), `make test-top_power_states`, `make flop-domains` |
+| Idle activity, 20 us from the cycle the queues are empty, right after a flux step on every channel with every filter enabled (two distortions per line, up to 5% and 2 us) | at most 3% of datapath flops clocked per cycle | 1.86% of 221,527 datapath flop bits, reported but not asserted, because how long the tails keep their lanes running depends on the lines; 1.59% of all 478,887 flop bits; 8.44 flux lanes clocked per cycle while their filters settle, 365 datapath bits per settling lane cycle, each lane gated one cycle after its filter settles, on the final release 1.1 RTL; 1.82% of 226,285 and 1.57% of 488,193 on 15a6bf3 | `make test-top_power` (`idle_activity_filters_settling`) |
+| Lane cycles per pulse beyond the pulse, random single-qubit layers on all 16 qubits | at most 8 | 7.80 at worst, counted per cycle that starts pulses, on the release 1.1 RTL and again on 15a6bf3 | `make test-top_power` |
 | Phase after wake, gated against GATE_FORCE | bit-identical | 11,379 cycles of DAC words identical, both equal to the model | `make test-top_power` |
 | Conditional pulse, last window sample to first DAC sample | 20 cycles | 20 cycles, both outcomes, both feedlines (19 is unresolved); the same on eight filtered flux channels | `make test-top_latency` |
 | Branch feedback, same measure | at most 48 cycles | on time at 48 for both outcomes; smallest lead on time 35 cycles (branch not taken), 37 (taken); on time at 48 for both outcomes to a flux pulse on a filtered channel | `make test-top_latency` |
+| Conditional pulse on a three-state tone, last window sample to first DAC sample | 20 cycles | 20 cycles for every state set (COND_SET 0 to 3), both polarities and states 0, 1 and 2 on both feedlines (19 is unresolved), on 7a5ed8d | `make test-top_latency_states` |
+| Branch feedback on the leaked bit | at most 48 cycles | on time at 48 for all three states; smallest lead on time 35 cycles (branch not taken), 37 (taken), as in release 1.1, on 7a5ed8d | `make test-top_latency_states` |
+| Leakage-aware active reset, all 16 qubits in random states 0, 1 and 2 | every qubit in state 0 after the reset | every qubit reads state 0, with a conditional pi pulse on state 1 and a pair on state 2 at W + 20, by named and by own-qubit conditions, every DAC word, record and count equal to the model, on 7a5ed8d | `make test-top_states` |
 | Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
-| Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release 1.0 RTL, and with filters on 90a8bc1 and on the final RTL (d770f74) | `make test-top_random`, `make test-random-long SEEDS=200` |
-| Random commits with no mixed version | none mixed | 8 commits in CI, and all 2,000 in the long run on the release 1.0 RTL and again with flux pulses and filter writes on the final release 1.1 RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels | `make test-top_commit`, `make test-commit-full` |
-| Line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.6% of lines (513 of 515), 99.7% of branches (1,594 of 1,598) and 76 of 76 cover points, the eight flux filter points among them, with all 36 runs merged, in a CI run on the final release 1.1 RTL (5978bc8). Release 1.0: 100.0% of lines, 99.4% of branches, 68 of 68 cover points | `make coverage` |
-| Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 40 proof and cover tasks of `formal/` proved in a CI run on the final release 1.1 RTL (5978bc8), every clock gate among them, the flux filter's and the bank filter's gates and the commit proof's filter terms included; the whole target took 5 minutes 54 seconds on one job slot (e3f24ea, same RTL) | `make formal` |
-| Mutants killed | all, at most two waived | 39 of 42 rows killed in a CI run on the final release 1.1 RTL (5978bc8), each on the one test case its row names, which passes unmutated; the 13 rows drawn over the release 1.1 lines (M34 to M46) all killed, and M13 left the table when the register bus rewrite removed its line; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` on 90a8bc1, whose tone player is unchanged since | `make mutants`, `make mutants-prove` |
-| Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 48.5 ps on the final release 1.1 RTL, 4,871,454 cells (58.6 minutes, 17.7 GB, one thread), after a first run missed by 60 ps; met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
-| Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all eleven runs pass, the largest units at reduced size: flux, the calibration bank, the timeline, results, tone synthesis and the host port on the release 1.1 RTL (worst setup slack 5.9 ps, tone synthesis at the slow corner, worst hold slack 12.4 ps), and the five unchanged units on the release 1.0 RTL, the event queue alone at its full depth of 32 among them; figures per unit in `syn/README.rst` | `make pnr` |
+| Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release 1.0 RTL, and with filters on 90a8bc1 and on the final RTL (d770f74); 8 more programs in CI with three-state tones, every state set and leakage (`make test-top_random_states`) | `make test-top_random`, `make test-top_random_states`, `make test-random-long SEEDS=200` |
+| Random commits with no mixed version | none mixed | 8 commits in CI, and all 2,000 in the long run on the release 1.0 RTL and again with flux pulses and filter writes on the final release 1.1 RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels; in CI also commits to a stopped or halted block while a written channel settles, and commits that switch readout tones between two and three states and move the second line, mid-window and at shot boundaries, every record checked against its version (`make test-top_commit_states`) | `make test-top_commit`, `make test-top_commit_states`, `make test-commit-full` |
+| Line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.6% of lines (539 of 541), 99.8% of branches (1,654 of 1,658) and 89 of 89 cover points, the three-state points among them, with all 50 runs merged, in a CI run on b58ec7e. Release 1.1: 99.6% of lines, 99.7% of branches, 76 of 76 cover points; release 1.0: 100.0%, 99.4%, 68 of 68 | `make coverage` |
+| Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 45 proof and cover tasks of `formal/` proved in a CI run on b58ec7e, every clock gate among them, the new gates of the tone lines' frequency copy, the readout, results and calibration bank included, and the three-state classifier's decision; release 1.1: all 40 | `make formal` |
+| Mutants killed | all, at most two waived | 46 of 49 rows killed in a CI run on b58ec7e, each on the one test case its row names, which passes unmutated; the eight rows drawn over the lines changed since release 1.1 (M47 to M54) all killed, and M18 left the table when the state sets rewrote its line; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` on 90a8bc1, whose tone player is unchanged since | `make mutants`, `make mutants-prove` |
+| Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 43.0 ps on a5f624b, the release 1.1 RTL with the boundary paths moved, 4,898,926 cells (33.5 minutes, 17.2 GB, one thread); the final release 1.1 RTL missed by 48.5 ps and, before that, by 60 ps; met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
+| Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | on the current RTL ten of the eleven runs pass and tone synthesis (four tones) misses setup at the slow corner by 31.5 ps after two attempts (see Known issues); every run routes every net with no DRC violation and is proved equal; worst hold slack 20.0 ps; the nine changed units on d74ecf7, c28de05 and 15a6bf3, whose sources are current, classical and flux on their release 1.0 and 1.1 runs; figures per unit in `syn/README.rst` (release 1.1: all eleven passed) | `make pnr` |
 | A top-level test on a synthesized netlist | one test passes | on the final release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (629,017 cells), from unknown values and against the model; the Bell-state test passes on the netlist of the top reduced to qubits 0 and 1 (879,801 cells); on the release 1.0 RTL it also passed, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
 
 ## Known issues
@@ -231,23 +261,35 @@ reason.
   holds 15.3 GB, so we do not expect it to fit on a 24 GB machine, and
   it was not tried. The reduced runs
   (`make gate-sim-reduced`, `make gate-sim-bell`) pass on the final RTL.
-- The full-size synthesis of the release 1.1 RTL misses 360 MHz by 48.5 ps
-  in the synthesis tool's estimate of the layout (`make synth`, 4,871,454
-  cells), after two attempts. The first missed by 60 ps, and the merge of
-  the error events then moved from the top level into the host port. Every
-  failing path now runs from a register straight to a unit output: the
-  timeline's unused `err_set[13]` copy of `SYNC_DONE` (-48.5 ps, which a
-  tie-off would remove), its `lane_wake` (-36 ps) and queue ready (-35 ps)
-  outputs, and the tone synthesis read data into the host port, the calibration
-  bank's active tone frequencies and the readout record flags (-21.7 to
-  -23.5 ps). Their receivers use them in the same
-  cycle, so each needs its value worked out a cycle earlier at the source,
-  or a register on the way would move a specified cycle. That was not done.
-  The paths and the reason each stays are in `syn/README.rst`. The full design is not
-  laid out. The units are laid out alone
+- The full-size synthesis misses 360 MHz in the synthesis tool's estimate
+  of the layout (`make synth`). The release 1.1 RTL missed by 60 ps and then
+  48.5 ps. The six paths of that run were moved to start at a register in
+  their receiver, and the third run, on a5f624b (before three-state
+  discrimination), misses by 43.0 ps (4,898,926 cells). Its failing paths
+  again run from a register to a unit output that the receiver uses in the
+  same cycle, because the estimate leaves such an output about 110 to 130 ps
+  of the period: the timeline's SYNC accumulator clear (-43.0 ps, since
+  moved to the early-copy form), its `late_info` (-32.8 ps), results'
+  register read data (-27.2 ps) and result registers (-19.9 ps), the
+  readout record flags (-24.0 ps, since moved), the tone lines' CUT flags
+  (-18.5 ps), the calibration bank's read data (-15.3 ps), issue's
+  `cursor_start` (-5.0 ps) and the power manager's read data (-2.9 ps), and
+  one path inside the timeline, from the timebase to an acquisition lane's
+  window delay (-40.3 ps). Each needs its value a cycle earlier at the
+  source or a register at the receiver that keeps the specified cycle, and
+  the result registers feed the 20-cycle conditional figure. That was not
+  done, and the full-size synthesis has not been run on the three-state
+  RTL. The full design is not laid out. The units are laid out alone
   against port budgets, the largest at reduced size, so paths between units
-  are timed by the estimate alone. The per-unit figures with ideal clocks
-  in `syn/README.rst` are of release 1.0.
+  are timed by the estimate alone.
+- The tone synthesis layout (`make pnr UNIT=rqc_tone_synth`, four tones)
+  misses setup at the slow corner, after two attempts. The first run on the
+  current RTL missed by 31.6 ps on the SYNC clear input into the phase
+  registers, which now comes from a register of the tone line, and the
+  second by 31.5 ps on the flat-top input into the envelope address
+  (`tone_pulse_flat` to `std_addr_reg`), a path whose RTL has not changed
+  since release 1.1, which met by 5.9 ps. Routing, hold, the fast corner
+  and the equivalence check pass.
 - The unit layouts balance the clock tree to the clock gates' pins, which
   puts every register of a unit a few hundred picoseconds behind its ports,
   and hold repair then pads the paths from the ports (about 16,700 buffers in
@@ -300,22 +342,23 @@ reason.
   checker in every test sees only the 33-bit state register, which can hold
   one value outside the bound, so a state that wrapped would be caught by
   the comparison with the model rather than by the checker. The output clamp and its SAT bit are tested.
-- The filter unit test does not compare the SAT bit during a core reset or
-  in the four cycles from a load, where the bus holds the settled value. No
-  directed test drives a settled value that clamps. The top-level tests
-  compare SAT from the registers only.
-- The calibration bank grew from about 26,000 cells in release 1.0 to about
-  193,000, because its shadow and active copies each hold the derived
-  filter coefficients of all 16 channels. They sit behind clock gates, so
-  they add no idle switching, but their area and leakage were not weighed
-  against deriving the active set again at a commit.
-- Weak spots of the flux benches: the filtered flux bench never reads the
-  envelope memory, so its host read check sees only zero data (the flux
-  bench's `host_access_and_resets` checks reads); `resets_in_mid_tail` and
-  `host_access_and_resets` leave the cut check off; and the filter's input
-  saturation is driven by one case only (`output_saturation`). No test
-  reads or writes the envelope memory while a filter settles, which the
-  specification allows.
+- The top-level tests compare the flux SAT bits from the registers only.
+  The unit tests compare SAT in every cycle, core resets and the cycles
+  after a load included.
+- The calibration bank is 204,991 cells in the full-size synthesis (about
+  26,000 in release 1.0), of which 169,353 are the filter registers with
+  the derived coefficients of all 16 channels in both copies and the shared
+  derivation (`make synth-module MODULE=rqc_calib_filter
+  MODULE_LIST=rtl/rqc_calib_bank.f`). We keep the derived coefficients in
+  both copies, because that lets a commit copy every filter in the one cycle
+  in which the other registers are copied, where deriving the active set
+  again would hold each commit for the multiplier's 11 cycles per changed
+  section. The copies sit behind clock gates, so they add no idle switching.
+  Their area and leakage have not been weighed beyond that.
+- The flux benches never let a pulse's cut cross a reset: the last event
+  comes at least 32 cycles before each reset in `resets_in_mid_tail` and
+  `host_access_and_resets`. No top-level test makes an envelope access while
+  a filter settles (the flux unit test does, at its ports).
 - The gate proofs of the flux filter run at reduced size. Every task takes
   one filter with one section, one-bit taps and three-bit coefficients, and
   the FIR part of the input gate and the output gate run at two taps,
@@ -328,12 +371,41 @@ reason.
   cycle is issued before the cut is known. The word is discarded and the
   flux output does not change, so it costs only the power of one read. Removing it would need the pulse
   a cycle earlier from the timeline.
-- The flop table of the idle-activity test (`dv/tests/cases/flop_domains.csv`)
-  is made from the RTL by `make flop-domains` outside CI, and the test does
-  not check it against the design, so a table left stale after an RTL change
-  miscounts without failing. It was made again from the final release 1.1
-  RTL, where the host port's register bus had gained 7 free-running bits.
-- The random commits wait for the written flux channels to settle before
-  a COMMIT to a stopped or halted block, so the calibration bank's own
-  settle wait is exercised there only at shot boundaries. The directed
-  top-level tests cover the wait on a stopped block.
+- The flop table of the idle-activity tests carries a digest of every
+  source file it was made from, so any change to those files, a comment
+  included, fails the idle cases until `make flop-domains` is run again. A
+  mutant row named against an idle case would therefore be killed by the
+  digest rather than by its fault; no row names one.
+- Three-state discrimination, what its tests leave open:
+  - The release 1.1 top-level benches compare RESULT masked to the bit,
+    flags and sequence number, so in two-state runs a stray leaked bit
+    would show only in the records they compare. The three-state top-level
+    tests compare the whole word.
+  - The discriminator proof covers the decision from `E1` and `E2` only.
+    A proof through the multipliers did not decide within ten minutes, so
+    the line values rest on the comparison with the model.
+  - The calibration bank has no core reset input, so that DISC_MODE and
+    DISC2 keep their values through a core reset is tested at the top only
+    (`make test-top_reset_states`).
+  - The random three-state programs decide about 80 conditions against
+    state 2 over eight programs in CI.
+  - The long commit run can draw three-state commits (`make
+    test-commit-full STATES=1`), but only one piece of eight such commits
+    has run, not the 2,000. The 200 three-state random programs of `make
+    test-random-long RANDOM_STATES=1` passed.
+  - `make gate-sim-reduced` and `make gate-sim-bell` have not been run on
+    the three-state RTL, and the reduced pulse test has no three-state
+    window yet.
+- The three-state top-level benches each carry their own helpers for the
+  three-level device on the pins and for loading DISC_MODE and DISC2
+  (`dv/tests/top_states`, `dv/tests/top_stats/three_state_top.py` and
+  `dv/tests/top_reset/test_top_reset_states.py`), and the shared top-level
+  bridge and host helpers still know only two states. They have not been
+  merged.
+- A snapshot read while the program runs can starve record pops. The
+  results and histogram windows return one beat every four cycles, so a
+  4 KiB snapshot read holds the read channel for about 2,000 cycles, and a
+  write to the results window (TAKE) waits while reads hold the register
+  bus, with no bound in the specification. The statistics tests with
+  leakage pause their record pops during a TAKE and read in 64-byte pieces
+  to keep credits free.
