@@ -165,6 +165,56 @@ async def conditional_active_reset(dut):
 BLOCK_SPACING = 600
 
 
+def branch_outcomes(dut, top, bench, expected, cursor, blocks):
+    """Whether each block's chosen XY pulse played on time or was muted as late, and the muted cycles.
+
+    A block is a (lead, outcome) pair, and its window on the branch qubit
+    ends ``lead`` cycles before the pulse that the branch chooses.
+    """
+    outcome = {}
+    muted_cycles = set()
+    for index, (lead, state) in enumerate(blocks):
+        window_last = (cursor >> 2) + (FIRST_WAIT + BLOCK_SPACING * index) // 4 + WINDOW // 4 - 1
+        start = window_last + lead
+        span = range(bench.bench_cycle(start - 4), bench.bench_cycle(start + 8) + 1)
+        seen = [bench.xy_word(cycle, 0) for cycle in span]
+        want = [expected.dac_word("xy", 0, bench.timebase_cycle(cycle)) for cycle in span]
+        found = first_sample(bench, 0, bench.bench_cycle(window_last + 1), bench.bench_cycle(window_last + 80))
+        if not any(want):
+            top.faults.add(f"model: no pulse for block {index} near cycle {start}")
+        if seen == want and found == (start, 0):
+            outcome[index] = "on time"
+        elif not any(seen) and found is None:
+            outcome[index] = "late"
+            muted_cycles.update(span)
+        else:
+            outcome[index] = f"wrong, first sample at {found}, expected cycle {start}"
+            top.faults.add(f"block {index} (lead {lead}, outcome {state}): the chosen pulse is neither on time nor muted")
+        dut._log.info(f"branch block {index}: lead {lead} cycles, outcome {state}: {outcome[index]}")
+    for index, (lead, state) in enumerate(blocks):
+        if lead >= BRANCH_TARGET:
+            top.faults.check(f"block {index}, outcome {state}, at the {BRANCH_TARGET}-cycle target", outcome[index],
+                             "on time")
+    return outcome, muted_cycles
+
+
+def smallest_on_time(dut, top, blocks, outcome, paths, label):
+    """Per (outcome, path), the smallest lead from which every longer lead played on time."""
+    for state, path in paths:
+        leads = sorted({lead for lead, other in blocks if other == state}, reverse=True)
+        smallest = None
+        for lead in leads:
+            if all(outcome[index] == "on time" for index, block in enumerate(blocks) if block == (lead, state)):
+                smallest = lead
+            else:
+                break
+        if smallest == leads[-1]:
+            top.faults.add(f"{path}: every lead down to {smallest} cycles played on time, so the search missed the limit")
+        wait = None if smallest is None else 60 + 4 * smallest
+        dut._log.info(f"{label}, {path}: smallest lead on time is {smallest} cycles after the window's"
+                      f" last sample (wait {wait} samples, target at most {BRANCH_TARGET})")
+
+
 def branch_blocks():
     """(cycles from the window's last sample to the chosen pulse, outcome) of every block."""
     blocks = [(BRANCH_TARGET, 1), (BRANCH_TARGET, 0)]
@@ -218,45 +268,9 @@ async def branch_feedback(dut):
     expected = top.expect(setup, cursor, last)
     top.faults.check("model: results of qubit 8", record_bits(expected, 1), [state for _, state in blocks])
 
-    # Each chosen pulse either plays as the model says or is muted
-    outcome = {}
-    muted_cycles = set()
-    for index, (lead, _) in enumerate(blocks):
-        window_last = (cursor >> 2) + (FIRST_WAIT + BLOCK_SPACING * index) // 4 + WINDOW // 4 - 1
-        start = window_last + lead
-        span = range(bench.bench_cycle(start - 4), bench.bench_cycle(start + 8) + 1)
-        seen = [bench.xy_word(cycle, 0) for cycle in span]
-        want = [expected.dac_word("xy", 0, bench.timebase_cycle(cycle)) for cycle in span]
-        found = first_sample(bench, 0, bench.bench_cycle(window_last + 1), bench.bench_cycle(window_last + 80))
-        if not any(want):
-            top.faults.add(f"model: no pulse for block {index} near cycle {start}")
-        if seen == want and found == (start, 0):
-            outcome[index] = "on time"
-        elif not any(seen) and found is None:
-            outcome[index] = "late"
-            muted_cycles.update(span)
-        else:
-            outcome[index] = f"wrong, first sample at {found}, expected cycle {start}"
-            top.faults.add(f"block {index} (lead {lead}): the chosen pulse is neither on time nor muted")
-        dut._log.info(f"branch block {index}: lead {lead} cycles, outcome {blocks[index][1]}: {outcome[index]}")
-    for index, (lead, _) in enumerate(blocks):
-        if lead >= BRANCH_TARGET:
-            top.faults.check(f"block {index} at the {BRANCH_TARGET}-cycle target", outcome[index], "on time")
-
-    # Per outcome, the smallest lead from which every longer lead is on time
-    for state, path in ((1, "excited, branch not taken"), (0, "ground, branch taken")):
-        leads = sorted({lead for lead, other in blocks if other == state}, reverse=True)
-        smallest = None
-        for lead in leads:
-            if all(outcome[index] == "on time" for index, block in enumerate(blocks) if block == (lead, state)):
-                smallest = lead
-            else:
-                break
-        if smallest == leads[-1]:
-            top.faults.add(f"{path}: every lead down to {smallest} cycles played on time, so the search missed the limit")
-        wait = None if smallest is None else 60 + 4 * smallest
-        dut._log.info(f"branch feedback, {path}: smallest lead on time is {smallest} cycles after the window's"
-                      f" last sample (wait {wait} samples, target at most {BRANCH_TARGET})")
+    outcome, muted_cycles = branch_outcomes(dut, top, bench, expected, cursor, blocks)
+    smallest_on_time(dut, top, blocks, outcome,
+                     ((1, "excited, branch not taken"), (0, "ground, branch taken")), "branch feedback")
 
     # Everything else matches the model
     for cycle in range(top.run_cycle(cursor), last + 1):

@@ -25,8 +25,10 @@ from test_top_latency import (  # noqa: E402
     FIRST_WAIT,
     ROUND_SPACING,
     WINDOW,
+    branch_outcomes,
     first_sample,
     latency_setup,
+    smallest_on_time,
     start_with_outcomes,
 )
 
@@ -243,31 +245,7 @@ async def branch_on_leaked_bit(dut):
     seen = [(record.bits >> 0 & 1, record.leaked >> 0 & 1) for record in expected.records if record.line == 1]
     top.faults.check("model: state of qubit 8", seen, [(int(state == 1), int(state == 2)) for _, state in blocks])
 
-    # Each chosen pulse either plays as the model says or is muted
-    outcome = {}
-    muted_cycles = set()
-    for index, (lead, state) in enumerate(blocks):
-        window_last = (cursor >> 2) + (FIRST_WAIT + BLOCK_SPACING * index) // 4 + WINDOW // 4 - 1
-        start = window_last + lead
-        span = range(bench.bench_cycle(start - 4), bench.bench_cycle(start + 8) + 1)
-        seen_words = [bench.xy_word(cycle, 0) for cycle in span]
-        want_words = [expected.dac_word("xy", 0, bench.timebase_cycle(cycle)) for cycle in span]
-        found = first_sample(bench, 0, bench.bench_cycle(window_last + 1), bench.bench_cycle(window_last + 80))
-        if not any(want_words):
-            top.faults.add(f"model: no pulse for block {index} near cycle {start}")
-        if seen_words == want_words and found == (start, 0):
-            outcome[index] = "on time"
-        elif not any(seen_words) and found is None:
-            outcome[index] = "late"
-            muted_cycles.update(span)
-        else:
-            outcome[index] = f"wrong, first sample at {found}, expected cycle {start}"
-            top.faults.add(f"block {index} (lead {lead}, state {state}): the chosen pulse is neither on time nor muted")
-        dut._log.info(f"leaked branch block {index}: lead {lead} cycles, state {state}: {outcome[index]}")
-    for index, (lead, state) in enumerate(blocks):
-        if lead >= BRANCH_TARGET:
-            top.faults.check(f"block {index}, state {state}, at the {BRANCH_TARGET}-cycle target", outcome[index],
-                             "on time")
+    outcome, muted_cycles = branch_outcomes(dut, top, bench, expected, cursor, blocks)
 
     # The path each block took, from the pulse the model played
     chosen = {pulse.time - cursor: pulse.start for pulse in expected.pulses if pulse.lane == 0}
@@ -276,20 +254,8 @@ async def branch_on_leaked_bit(dut):
         want = review.X90_START if state == 2 else review.Y90_START
         top.faults.check(f"model: block {index}, state {state}: envelope of the chosen pulse", chosen.get(time), want)
 
-    # Per path, the smallest lead from which every longer lead is on time
-    for state, path in ((2, "leaked, branch not taken"), (1, "state 1, branch taken")):
-        leads = sorted({lead for lead, other in blocks if other == state}, reverse=True)
-        smallest = None
-        for lead in leads:
-            if all(outcome[index] == "on time" for index, block in enumerate(blocks) if block == (lead, state)):
-                smallest = lead
-            else:
-                break
-        if smallest == leads[-1]:
-            top.faults.add(f"{path}: every lead down to {smallest} cycles played on time, "
-                           "so the search missed the limit")
-        dut._log.info(f"branch on the leaked bit, {path}: smallest lead on time is {smallest} cycles after the"
-                      f" window's last sample (target at most {BRANCH_TARGET})")
+    smallest_on_time(dut, top, blocks, outcome,
+                     ((2, "leaked, branch not taken"), (1, "state 1, branch taken")), "branch on the leaked bit")
 
     # Everything else matches the model
     for cycle in range(top.run_cycle(cursor), last + 1):
