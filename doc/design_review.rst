@@ -142,8 +142,8 @@ named as ``test``: testcase, after the make target ``make test-NAME``.
    * - A core reset with unread records and windows in flight leaves the
        credit count either too high (overflow) or too low (stall forever).
      - High
-     - At the end of a core reset the free credits are set to the FIFO's
-       free entries, and cancelled windows never write records.
+     - While a core reset is applied, the free credits are the FIFO's free
+       entries, and cancelled windows never write records.
      - ``results``: core_reset; ``top_review``:
        core_reset_with_records_pending
 

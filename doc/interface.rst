@@ -30,8 +30,8 @@ at lane position ``T[1:0]``. For the DAC buses this is the cycle in which the
 sample leaves the port; for the ADC buses it is the cycle in which the sample
 is presented at the port.
 
-After ``rst_n`` the timebase is zero in the first cycle after reset and counts
-from there. SYNC can load it (see SYNC below).
+After ``rst_n`` the timebase is 4 in the first cycle after reset (zero in the
+last reset cycle) and counts from there. SYNC can load it (see SYNC below).
 
 Reset domains
 ~~~~~~~~~~~~~
@@ -66,7 +66,7 @@ state reads STOPPED from the first cycle after ``CORE_RESET`` is written to one.
 
 While either reset is applied every clock gate in front of registers that
 reset is held open, the lane gates and the gates of the queues, arm slots,
-lane counters and results alike, so a gated register sees the reset. Record credits are recomputed at the end of a core
+lane counters and results alike, so a gated register sees the reset. Record credits are recomputed during a core
 reset (see Results, records and credits).
 
 Top-level ports
@@ -303,7 +303,8 @@ bits read zero.
      - EPOCH
      - RW
      - 0
-     - [47:0] timebase value loaded by SYNC (low two bits ignored)
+     - [47:0] timebase value loaded by SYNC (the low two bits read back as
+       written and are cleared by the load)
    * - 0x040
      - TIMEBASE
      - RO
@@ -364,8 +365,9 @@ bits read zero.
      - Lane ``n``: [31:0] cycles with the lane clock enabled, [63:32] cycles
        in which the timeline hands the lane at least one pulse or window,
        also when the lane then drops the pulse (pulse spacing, CUT) or the
-       window is late or muted and takes no samples. Kept through core
-       reset.
+       window is late or muted and takes no samples. A pulse that the arm
+       stage passes on no tone (late, unresolved or failing its condition) is
+       not handed over. Kept through core reset.
 
 Writing CTRL with RUN set while the core is STOPPED or HALTED starts it (see
 Core states). STOP while RUNNING stops it. RUN and STOP in one write, or RUN
@@ -386,9 +388,16 @@ responses wait for the host. A beat into the program or scratchpad RAM can
 take more than one cycle. A beat to the calibration, results or histogram
 window reaches its unit in the cycle after its write cycle when no read holds
 the register bus, and later when one does. The beats behind such a beat wait
-until it is done. For example, three single-beat CSR writes sent back to back to an
-idle port, the first with its AW and W beats accepted in cycle ``A``, are
-performed in cycles ``A + 2``, ``A + 3`` and ``A + 4``.
+until it is done. A calibration or opcode-table beat is done one cycle after
+it reaches the bank, and a results or histogram beat two cycles after it
+reaches results. With ``P`` the beat's write cycle and no read holding the
+register bus, the next beat's write cycle is therefore ``P + 3`` or ``P + 4``
+at the earliest. A beat held by the derivation of a SECTION write that
+reached the bank in ``W`` (see Shots and commits) is performed in ``W + 12``,
+and the beats behind it follow from ``W + 14``. For example, three
+single-beat CSR writes sent back to back to an idle port, the first with its
+AW and W beats accepted in cycle ``A``, are performed in cycles ``A + 2``,
+``A + 3`` and ``A + 4``.
 
 Where a register write meets an event of the block in its write cycle ``P``
 or a cycle next to it, the outcome is:
@@ -543,7 +552,8 @@ LATE_INFO takes the lowest lane.
 ERR_INFO takes one report a cycle. A lane event (UNRESOLVED, REPLACED,
 WINDOW_GAP or CUT) reaches ERR and ERR_INFO in the third cycle after it
 leaves its arm stage, which is cycle ``C - 7`` for an event on time, and
-DUP_QUBIT reaches them in the cycle after issue drops the operation. When
+DUP_QUBIT reaches them in the cycle after issue drops the operation.
+RECORD_DROP reaches ERR in the cycle after issue writes the window. When
 reports meet in one cycle, ERR_INFO takes the first of these:
 
 1. UNRESOLVED, REPLACED or WINDOW_GAP, from the lowest lane, and within that
@@ -740,7 +750,9 @@ instruction between them costs one.
 Branches, jumps and LOOP resolve in EX, and a taken one costs two cycles. A
 bundle header followed by ``n`` operation words takes ``n+1`` cycles. Quantum
 instructions, including HALT, are handed to issue in program order through a
-16-entry FIFO, and the pipeline stalls while it is full. A branch into the
+16-entry FIFO, and the pipeline stalls while it is full. Issue's own stages
+hold a few more bundles while an event queue is full, so how far the pipeline
+runs ahead is not fixed. A branch into the
 middle of a bundle, or a bundle cut by the end of the program memory, is
 undefined.
 
@@ -798,7 +810,8 @@ tones that expect it, in ascending tone order, one step each. Every step takes
 one cycle.
 
 Two operations of one bundle whose masks share a qubit: the later operation is
-dropped whole and ERR.DUP_QUBIT is set with the first shared qubit.
+dropped whole and ERR.DUP_QUBIT is set with the first shared qubit. An
+operation dropped this way is not compared with later ones.
 
 A condition names a qubit (or each tone's own qubit, which is qubit ``4l+t``
 for XY tone ``t`` of line ``l``, ``8l+t`` on readout lines and ``c`` on flux
@@ -844,8 +857,9 @@ endian).
    * - [42:32], [59:48], [79:64], [91:80]
      - XY_START, XY_LEN, XY_AMP, XY_FLAT
      - XY pulse: first envelope sample, length in samples (1 to 2,048; 0
-       plays nothing), relative amplitude (unsigned, 2^-16 units), flat-top
-       hold count in samples
+       plays nothing whatever the flat top and cuts nothing, but still
+       replaces earlier pulses of its cycle), relative amplitude (unsigned,
+       2^-16 units), flat-top hold count in samples
    * - [106:96], [123:112], [143:128], [155:144]
      - FLUX_START, FLUX_LEN, FLUX_AMP, FLUX_FLAT
      - Flux pulse, same meaning
@@ -1251,9 +1265,9 @@ where ``W`` is the cycle of its last sample by its queued time and length,
 from which the previous window of its tone, in queue order, is seen. So a
 muted window completes at its own end if it can, a window whose end has
 passed completes five cycles after it leaves the arm stage, and no window
-completes before an earlier window of its tone. Results, sequence numbers
-and records stay in window order on every tone, and each window steps the
-sequence number once. For example, if a 1,024-sample window at time 4,000
+completes before an earlier window of its tone. Results and sequence numbers
+stay in window order on every tone, and each window steps the sequence number
+once. For example, if a 1,024-sample window at time 4,000
 is followed in its queue by a 32-sample window at time 1,000 on the same
 tone, the second one is late and muted, and it completes one cycle after the
 first (seen from cycle 1,266, the first from 1,265).
@@ -1403,11 +1417,12 @@ clear and the gap flag. RESULT of tone 1 shows the gap result only about
 1,000 cycles later, after the long window's.
 
 The FIFO holds 32 records. Issue takes one credit per window it writes and
-the credit returns when the host pops the record. A window written with no
-credit left still runs, but its record is dropped, counted in RECORD_DROPS
-when its record tone reports, and reported as RECORD_DROP. At the end of a core reset the free credit count is set to the
-FIFO's free entries, and records of windows cancelled by the reset are never
-written. A record reaches the FIFO two cycles after its record tone reports at the
+the credit returns when the host pops the record. A window that issue writes
+from the cycle after the RECORD_HI read reaches results can take it. A window
+written with no credit left still runs, but its record is dropped, counted in RECORD_DROPS
+when its record tone reports, and reported as RECORD_DROP. While a core reset
+is applied, the free credit count is the FIFO's free entries, and records of
+windows cancelled by the reset are never written. A record reaches the FIFO two cycles after its record tone reports at the
 earliest, one record a cycle, and records that have not reached it when the
 core reset starts are not written either. Records already in the FIFO stay,
 including those of shots that the reset drops (see Shot states). Their shot
@@ -1542,6 +1557,7 @@ the I and Q sums wrap modulo 2^64.
 ``rst_n`` zeroes the statistics, the snapshot, HIST_CFG, READY and BUSY, and
 the block then clears both histogram copies in 512 cycles. Shots that close
 meanwhile wait and are counted afterwards, within the 16-shot limit above. A
+TAKE or CLEAR written meanwhile starts its own clear when that clear ends. A
 core reset keeps the statistics, the snapshot, HIST_CFG and a snapshot in
 progress with its boundary. It drops each feedline's open shot, windows that
 reported ahead for the shot after it, and the shots that only one feedline has

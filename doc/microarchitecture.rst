@@ -479,8 +479,8 @@ read ahead into the RAM's output register. An entry pushed in cycle ``t`` is
 at the head in ``t + 2``. Dispatch takes one entry a cycle: ADVANCE adds to
 the cursor and starts a new bundle for the duplicate check, MASK writes a
 mask register, HALT is dropped, and an operation resolves its mask, is
-dropped whole if it shares a qubit with an earlier operation of its bundle,
-and otherwise reads the opcode table. The table's data is used in the next
+dropped whole if it shares a qubit with an earlier kept operation of its
+bundle, and otherwise reads the opcode table. The table's data is used in the next
 cycle, or copied into a hold register if expansion is still busy, because
 the table does not hold its read data.
 
@@ -921,7 +921,7 @@ tone (six- and two-sample pulses in turn need 2.5 words a cycle), so a pulse
 whose start cycle is the cycle after the start cycle of the previous pulse on
 its tone is dropped. It plays nothing, the earlier pulse plays on as if it had
 not come, and it is reported like a cut. A pulse of length zero is ignored
-(it neither plays nor cuts).
+whatever its flat top (it neither plays nor cuts).
 
 The accumulator is ``acc_reg`` masked to zero in the ``sync_clear_pulse``
 cycle, so ``acc_out`` reads zero in that cycle as the specification asks,
