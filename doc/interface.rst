@@ -33,6 +33,9 @@ is presented at the port.
 After ``rst_n`` the timebase is 4 in the first cycle after reset (zero in the
 last reset cycle) and counts from there. SYNC can load it (see SYNC below).
 
+Times are compared modulo 2^48. A time ``a`` is earlier than a time ``b`` when
+``a - b``, taken as a signed 48-bit number, is negative.
+
 Reset domains
 ~~~~~~~~~~~~~
 
@@ -332,7 +335,7 @@ bits read zero.
      - RW
      - 0
      - [5:0] per-shot record reserve (credits that must be free at a shot
-       boundary)
+       boundary), values above 32 act as 32
    * - 0x068
      - VERSION
      - RO
@@ -936,7 +939,7 @@ The lane timing constants are in cycles before an event's cycle ``C``.
        register so that it is seen from cycle ``W + 10``
    * - Rebase lead
      - 48
-     - RUN and each shot boundary move the cursor to at least
+     - RUN and each shot boundary move the cursor to no earlier than
        ``TIMEBASE + 192`` samples. This leaves the pipeline and issue about
        36 cycles to write the first events before the minimum lead
    * - Window gap
@@ -953,8 +956,9 @@ its line finds no room in time and is late. A program must keep such events
 apart, for example by placing them at least three cycles (12 samples) after a
 full group. An event is late when it is released after cycle ``C - 12``,
 or when its time is earlier than the time of the event released before it on
-the same queue. A late pulse or phase update is muted and never emitted. A
-late window never runs: it takes no samples and still produces a result
+the same queue, and a window is late when it leaves the arm stage after
+``C - 10`` and the gap does not mute it on every tone. A late pulse or phase
+update is muted and never emitted. A late window never runs: it takes no samples and still produces a result
 flagged late, at the cycle given under Readout, and its result and record
 carry its queued time. Shot markers are never late. Each late event increments the lane's late count and sets
 ERR.LATE; the first captures LATE_INFO. Whether an event is late depends only
@@ -969,8 +973,9 @@ shares one of its tones: it leaves at the earliest in the cycle after that
 window leaves. A window released in cycle ``R`` therefore leaves in cycle
 ``L = max(C - 10, R + 1, L' + 1)``, where ``L'`` is the latest leaving cycle
 of the older windows of its tones that are still in the arm stage in cycle
-``R``. A window that leaves after ``C - 10`` is always late or muted by the
-window gap, so it never runs. There each condition is decided: the event passes if it is not
+``R``. A window that leaves after ``C - 10`` never runs.
+
+When entries leave, each condition is decided: the event passes if it is not
 conditional, or if the named qubit's result register holds the expected
 sequence number and the qubit's state is in the event's state set when the
 polarity is 1, or is not in it when the polarity is 0. With the set {1} of
@@ -1243,7 +1248,7 @@ the incremented sequence number.
 
 Weights are kept in one single-port bank per tone, so windows on a tone must
 not overlap. A window at time ``T`` is muted by the window gap on tone ``t``
-(gap flag, ERR.WINDOW_GAP) when ``T`` is less than ``T' + N' + 16`` for any
+(gap flag, ERR.WINDOW_GAP) when ``T`` is earlier than ``T' + N' + 16`` for any
 earlier window on that tone, in queue order, with time ``T'`` and length
 ``N'``. Every earlier window counts, whether it ran, was muted by the gap or
 was late, so whether a window is muted by the gap depends only on the queued
@@ -1626,7 +1631,7 @@ shot closes when both feedlines' markers have passed every window queued
 before them. A marker never passes an event queued before it on its
 acquisition queue, whatever their times, so such a window belongs to the shot
 that the marker closes, and two markers at one time close two shots.
-Then issue sets the cursor to the larger of the cursor and
+Then issue sets the cursor to the later of the cursor and
 ``TIMEBASE + 192``, taking the timebase of the cycle in which issue leaves the
 boundary. In that cycle REBASE takes the new cursor and its count steps by
 one, also when the cursor does not move. RUN sets REBASE to CURSOR_START with

@@ -530,7 +530,7 @@ next cycle's ``credits_free``.
 At QSHOT the markers go out like a step, dispatch stops until they are
 written, and issue then raises ``issue_at_shot`` until ``credits_free`` is
 at least ``record_reserve``, ``commit_pending`` is low and ``copy_busy`` is
-low. In the cycle it leaves, the cursor becomes the larger of itself and the
+low. In the cycle it leaves, the cursor becomes the later of itself and the
 timebase plus 192 (four times the rebase lead). The compare uses a copy of
 the timebase registered one cycle earlier plus 196, which is the same value.
 The CURSOR_START and REBASE registers sit in issue, next to the cursor, so
@@ -725,10 +725,10 @@ queue has left or leaves with it.
 The gap rule and the shot parity are decided where the queue releases an
 entry (``rqc_window_release``), because that is the one place that sees the
 windows in line order with their full queued times. Each readout tone keeps
-the first free sample, the largest ``T + N + 16`` of all its windows so far,
-as a 48-bit register, and a window whose time is below it gets its tone's gap
-bit. Either reset and an honoured SYNC clear it. Each feedline keeps one shot
-parity bit, flipped by every marker released, and a window takes the parity
+the first free sample, the latest ``T + N + 16`` of all its windows so far,
+as a 48-bit register, and a window whose time is earlier than it gets its
+tone's gap bit. Either reset and an honoured SYNC clear it. Each feedline
+keeps one shot parity bit, flipped by every marker released, and a window takes the parity
 in force when it is released. The gap bits, the parity and the queued cycle
 travel with the window in its arm slot, which is 78 bits wide on the
 acquisition lanes instead of 51.
