@@ -124,6 +124,7 @@ module rqc_timeline #(
   wire [LANES-1:0] arm_idle;
   wire [LANES-1:0] late_event;
   wire [`RQC_TIME_W*LANES-1:0] late_time;
+  wire [4*LANES-1:0] late_inc;
   wire [4*LANES-1:0] unresolved_count;
   wire [4*LANES-1:0] unresolved_qubit;
   wire [LANES-1:0] replaced_event;
@@ -175,8 +176,19 @@ module rqc_timeline #(
       );
 
       assign s_q_release[n] = rel_valid;
-      assign late_event[n] = rel_valid & rel_late;
-      assign late_time[n*`RQC_TIME_W+:`RQC_TIME_W] = rel_entry[`RQC_ENTRY_W-1:TIME_LSB];
+
+      // Late events: one late at release, and windows held in the arm stage
+      // past their entry cycle, which the merge stage reports two cycles
+      // after they leave. A held window is older in queue order than the
+      // entry released with its report, so LATE_INFO takes it first.
+      wire                   release_late = rel_valid & rel_late;
+      wire [            3:0] held_count;
+      wire [`RQC_TIME_W-1:0] held_time;
+
+      assign late_event[n] = release_late | (held_count != 4'd0);
+      assign late_time[n*`RQC_TIME_W+:`RQC_TIME_W] = (held_count != 4'd0) ? held_time :
+          rel_entry[`RQC_ENTRY_W-1:TIME_LSB];
+      assign late_inc[n*4+:4] = held_count + {3'd0, release_late};
 
       // Slot copy, with the window's gap, shot and time on acquisition lanes
       wire [LANE_PAYLOAD_W-1:0] rel_store;
@@ -288,6 +300,7 @@ module rqc_timeline #(
       if (KIND == 2) begin : g_acq
 
         wire [2:0] gap_tone;
+        wire [2:0] late_tone;
 
         rqc_window_merge #(
             .TONES(TONES)
@@ -314,10 +327,26 @@ module rqc_timeline #(
             .win_delay   (win_delay[QUBIT_BASE*`RQC_WIN_CYCLES_W+:TONES*`RQC_WIN_CYCLES_W]),
             .marker_valid(marker_valid[n-LANE_ACQ0]),
             .gap_pulse   (gap_event[n]),
-            .gap_tone    (gap_tone)
+            .gap_tone    (gap_tone),
+            .late_count  (held_count),
+            .late_tone   (late_tone)
         );
 
         assign gap_qubit[n*4+:4] = QUBIT_FIRST + {1'b0, gap_tone};
+
+        // Queued time of the oldest held window
+        reg     [`RQC_TIME_W-1:0] held_pick;
+        integer                   h;
+        always @(*) begin
+          held_pick = {`RQC_TIME_W{1'b0}};
+          for (h = 0; h < TONES; h = h + 1) begin
+            if (late_tone == h[2:0]) begin
+              held_pick = win_time[(QUBIT_BASE+h)*`RQC_TIME_W+:`RQC_TIME_W];
+            end
+          end
+        end
+
+        assign held_time = held_pick;
         assign replaced_event[n] = 1'b0;
         assign replaced_qubit[n*4+:4] = 4'd0;
 
@@ -393,6 +422,8 @@ module rqc_timeline #(
         assign replaced_qubit[n*4+:4] = QUBIT_FIRST + {1'b0, replaced_tone};
         assign gap_event[n] = 1'b0;
         assign gap_qubit[n*4+:4] = 4'd0;
+        assign held_count = 4'd0;
+        assign held_time = {`RQC_TIME_W{1'b0}};
 
       end
 
@@ -414,14 +445,6 @@ module rqc_timeline #(
   assign timeline_empty = timeline_empty_reg;
 
   // Late and unresolved counters
-  wire [4*LANES-1:0] late_inc;
-  genvar c;
-  generate
-    for (c = 0; c < LANES; c = c + 1) begin : g_late_inc
-      assign late_inc[c*4+:4] = {3'd0, late_event[c]};
-    end
-  endgenerate
-
   rqc_lane_counters #(
       .LANES(LANES),
       .INC_W(4),

@@ -5,9 +5,10 @@
 // The arm stage lets at most one window per tone leave in a cycle, so we only
 // spread each window over its tones and register it for cycle C - 8. The gap
 // tones, the shot parity and the queued cycle were fixed at release. A window
-// that leaves the arm stage after its entry cycle is muted, and we tell the
-// readout how many cycles after C - 8 it arrives, so that it can still report
-// at the window's own end.
+// that leaves the arm stage after its entry cycle never runs. Unless the gap
+// mutes it on every tone it is late on all of them and we report it as a late
+// event, and we tell the readout how many cycles after C - 8 it arrives, so
+// that it can still report at the window's own end.
 module rqc_window_merge #(
     parameter TONES = 8
 ) (
@@ -33,7 +34,9 @@ module rqc_window_merge #(
     output reg  [             TONES*`RQC_WIN_CYCLES_W-1:0] win_delay,
     output reg                                             marker_valid,
     output reg                                             gap_pulse,
-    output reg  [                                     2:0] gap_tone
+    output reg  [                                     2:0] gap_tone,
+    output reg  [                                     3:0] late_count,
+    output reg  [                                     2:0] late_tone
 );
 
   localparam SLOTS = `RQC_ARM_DEPTH;
@@ -52,6 +55,7 @@ module rqc_window_merge #(
   reg [TONES*12-1:0] len;
   reg [TONES*10-1:0] wstart;
   reg [TONES-1:0] late;
+  reg [TONES-1:0] held_first;
   reg [TONES-1:0] gap;
   reg [TONES-1:0] first;
   reg [TONES*8-1:0] mask;
@@ -75,12 +79,43 @@ module rqc_window_merge #(
   // not behind the spread over tones.
   reg [CYCLE_W-1:0] behind;
   reg [SLOTS*DELAY_W-1:0] slot_delay;
+  reg [CLASS_W-1:0] slot_class;
+  reg [PAYLOAD_W-1:0] slot_payload;
+  reg [TONES-1:0] slot_gap;
+  reg [TONES-1:0] slot_open;
+  reg [SLOTS-1:0] slot_held;
+  reg [SLOTS-1:0] slot_late;
+  wire [CYCLE_W-1:0] on_time_cycle = now_cycle + ON_TIME_LEAD;
 
   always @(*) begin
     for (d = 0; d < SLOTS; d = d + 1) begin
       behind = now_cycle + ON_TIME_LEAD - grp_payload[d*PAYLOAD_W+`RQC_TL_WIN_CYCLE_LSB+:CYCLE_W];
       slot_delay[d*DELAY_W+:DELAY_W] = (behind >= {{(CYCLE_W - DELAY_W) {1'b0}}, {DELAY_W{1'b1}}}) ?
           {DELAY_W{1'b1}} : behind[DELAY_W-1:0];
+
+      // A window held past its entry cycle is late unless the gap mutes it
+      // on every tone. One late at release was already counted there. The
+      // hold is found by an equality compare, which is shorter than the
+      // subtraction above.
+      slot_class = grp_class[d*CLASS_W+:CLASS_W];
+      slot_payload = grp_payload[d*PAYLOAD_W+:PAYLOAD_W];
+      slot_gap = slot_payload[`RQC_TL_WIN_GAP];
+      slot_open = grp_pass[d*TONES+:TONES] & ~slot_gap;
+      slot_held[d] = (slot_class == `RQC_TL_CLASS_WINDOW) &&
+          (slot_payload[`RQC_TL_WIN_CYCLE] != on_time_cycle) && (slot_open != {TONES{1'b0}});
+      slot_late[d] = (slot_class == `RQC_TL_CLASS_LATE_WIN) || slot_held[d];
+    end
+  end
+
+  // Held windows of the group, and the oldest one for LATE_INFO
+  reg [3:0] held_count;
+  reg [SLOTS-1:0] held_oldest;
+
+  always @(*) begin
+    held_count  = 4'd0;
+    held_oldest = slot_held & ~(slot_held -{{(SLOTS - 1) {1'b0}}, 1'b1});
+    for (d = 0; d < SLOTS; d = d + 1) begin
+      held_count = held_count + {3'd0, slot_held[d]};
     end
   end
 
@@ -102,6 +137,7 @@ module rqc_window_merge #(
     len    = {TONES * 12{1'b0}};
     wstart = {TONES * 10{1'b0}};
     late   = {TONES{1'b0}};
+    held_first = {TONES{1'b0}};
     gap    = {TONES{1'b0}};
     first  = {TONES{1'b0}};
     mask   = {TONES * 8{1'b0}};
@@ -124,9 +160,10 @@ module rqc_window_merge #(
           pos[t*2+:2]               = grp_pos[s*2+:2];
           len[t*12+:12]             = length;
           wstart[t*10+:10]          = payload[`RQC_EV_WIN_WSTART];
-          late[t]                   = entry_class == `RQC_TL_CLASS_LATE_WIN;
+          late[t]                   = slot_late[s];
           gap[t]                    = gap_tones[t];
           first[t]                  = (tones & below(t)) == {TONES{1'b0}};
+          held_first[t]             = held_oldest[s] && first[t];
           mask[t*8+:8]              = tones;
           credit[t]                 = payload[`RQC_EV_WIN_CREDIT];
           shot[t]                   = payload[`RQC_TL_WIN_SHOT];
@@ -151,6 +188,18 @@ module rqc_window_merge #(
     end
   end
 
+  // First tone of the oldest held window, whose win_time goes to LATE_INFO
+  reg [2:0] first_held;
+
+  always @(*) begin
+    first_held = 3'd0;
+    for (t = 0; t < TONES; t = t + 1) begin
+      if (held_first[t]) begin
+        first_held = first_held | t[2:0];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!core_rst_n) begin
       win_valid    <= {TONES{1'b0}};
@@ -158,12 +207,14 @@ module rqc_window_merge #(
       marker_valid <= 1'b0;
       gap_pulse    <= 1'b0;
       gap_tone     <= 3'd0;
+      late_count   <= 4'd0;
     end else begin
       win_valid    <= valid;
       win_gap      <= gap_valid;
       marker_valid <= marker;
       gap_pulse    <= |gap_valid;
       gap_tone     <= first_gap;
+      late_count   <= held_count;
     end
   end
 
@@ -191,6 +242,7 @@ module rqc_window_merge #(
       win_credit <= credit;
       win_shot   <= shot;
       win_delay  <= delay;
+      late_tone  <= first_held;
       for (t = 0; t < TONES; t = t + 1) begin
         win_time[t*`RQC_TIME_W+:`RQC_TIME_W] <= {cycle[t*CYCLE_W+:CYCLE_W], pos[t*2+:2]};
       end

@@ -63,7 +63,7 @@ bind rqc_window_release rqc_window_gate_twin #(
 );
 
 bind rqc_window_merge rqc_window_gate_twin #(
-    .STATE_W(TONES * 95)
+    .STATE_W(TONES * 95 + 3)
 ) u_window_gate_twin (
     .clk(clk),
     .core_rst_n(core_rst_n),
@@ -81,7 +81,8 @@ bind rqc_window_merge rqc_window_gate_twin #(
       win_credit,
       win_shot,
       win_time,
-      win_delay
+      win_delay,
+      late_tone
     })
 );
 
