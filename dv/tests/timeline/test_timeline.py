@@ -715,3 +715,92 @@ async def test_marker_shot_sweep(dut):
     env.check_clean()
     seen = sorted((item.time, item.shot) for qubit in (8, 9) for _, item in presented_windows(env, qubit))
     assert seen == sorted(expected), f"window shots {seen}, expected {sorted(expected)}"
+
+
+def held_window_reference(windows, entry_lead=10, gap_samples=16):
+    """Leave cycle, gap tones and lateness of windows of one feedline, by the timeline rules.
+
+    ``windows`` are (time, tones, length) in queue order, every one released
+    on time. A window leaves in C - 10 or in the cycle after the last older
+    window that shares a tone with it. It is gap-muted on a tone where its
+    time is below T' + N' + 16 of an earlier window of that tone, and it is
+    late when it leaves after C - 10 and the gap does not mute every tone.
+    """
+    leaves = []
+    limits = {}
+    for index, (time, tones, length) in enumerate(windows):
+        leave = (time >> 2) - entry_lead
+        for older in range(index):
+            if windows[older][1] & tones:
+                leave = max(leave, leaves[older][0] + 1)
+        gap = 0
+        for tone in range(8):
+            if tones >> tone & 1:
+                if tone in limits and time < limits[tone]:
+                    gap |= 1 << tone
+                limits[tone] = max(limits.get(tone, 0), time + length + 1 + gap_samples)
+        late = leave > (time >> 2) - entry_lead and gap != tones
+        leaves.append((leave, gap, late))
+    return leaves
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_held_windows_are_late(dut):
+    """Windows held one and two cycles past C - 10 by an older window of a shared tone.
+
+    A held window with a tone that the gap does not mute is late on every
+    tone, keeps its queued time and is counted once. Held windows that the
+    gap mutes on every tone are not late. Expected values come from the
+    timeline rules in held_window_reference.
+    """
+    env = await new_env(dut)
+    env.use_model = False
+    await env.run(4)
+    now = env.cycle
+    line = 0
+    lane = LANE_ACQ0 + line
+    groups = []
+    # Held one cycle: B shares tone 3 with A and is late on tone 0
+    base = 4 * (now + 60)
+    groups.append([(base, 0b1110, 99), (base + 2, 0b1001, 63)])
+    # Held one and two cycles: each window shares a tone with the one before
+    base = 4 * (now + 160)
+    groups.append([(base, 0b0010, 31), (base + 1, 0b0110, 31), (base + 3, 0b0101, 31)])
+    # Held one and two cycles with every tone shared: gap-muted, not late
+    base = 4 * (now + 260)
+    groups.append([(base, 0b0011, 99), (base + 1, 0b0010, 31), (base + 2, 0b0011, 31)])
+    for group in groups:
+        for time, tones, length in group:
+            env.queue(window(line, time, tones, length))
+    seen = await watch(env, 300)
+
+    late_cycles = []
+    late_times = []
+    for group in groups:
+        for (time, tones, length), (leave, gap, late) in zip(group, held_window_reference(group)):
+            delay = leave - ((time >> 2) - 10)
+            shown = seen.get(leave + 2)
+            for tone in range(8):
+                if not tones >> tone & 1:
+                    continue
+                got = shown.windows.get(8 * line + tone) if shown else None
+                assert got is not None, f"window at {time:#x} not shown on tone {tone} in cycle {leave + 2}"
+                want = (time, int(late), gap >> tone & 1, delay, tones)
+                have = (got.time, got.late, got.gap, got.delay, got.mask)
+                assert have == want, f"window at {time:#x} tone {tone}: (time, late, gap, delay, mask) " \
+                                     f"{have}, expected {want}"
+            if late:
+                late_cycles.append(leave + 3)
+                late_times.append(time)
+    assert len(late_cycles) == 3 and len(set(late_cycles)) == 3
+
+    # One ERR.LATE pulse per late window, with the other lane events of its
+    # decision, and LATE_INFO holding the first of them
+    assert env.err_cycles.get(ERR_LATE, []) == sorted(late_cycles), \
+        f"ERR.LATE in cycles {env.err_cycles.get(ERR_LATE, [])}, expected {sorted(late_cycles)}"
+    late_info = int(dut.late_info.value.to_unsigned())
+    assert late_info == (lane << 48 | late_times[0]), f"LATE_INFO {late_info:x}"
+    counts = await env.lane_counts()
+    want = [(0, 0)] * NUM_LANES
+    want[lane] = (len(late_cycles), 0)
+    assert counts == want, f"LANE_CNT {counts}, expected {want}"

@@ -59,6 +59,9 @@ class TimelineEnv:
         self.rng = random.Random(seed)
         self.model = Timeline(write_latency=WRITE_LATENCY)
         self.check = check
+        # Off for cases the model does not cover; queue writes then go to the
+        # RTL alone
+        self.use_model = True
         self.results = [0] * NUM_QUBITS
         self.backlog = [deque() for _ in range(NUM_LANES)]
         self.write_chance = 1.0
@@ -141,7 +144,8 @@ class TimelineEnv:
             backlog.popleft()
             valid |= 1 << lane
             entries |= event.encode() << (lane * ENTRY_BITS)
-            self.model.write(cycle, event)
+            if self.use_model:
+                self.model.write(cycle, event)
         dut.s_q_valid.value = valid
         dut.s_q_entry.value = entries
 
@@ -152,11 +156,12 @@ class TimelineEnv:
         if self.drained_from_empty:
             dut.drained.value = int(dut.timeline_empty.value)
 
-        expected = self.model.step(cycle, list(self.results))
-        if not expected.empty():
-            self.presented[cycle] = expected
-        if self.check:
-            self.compare(cycle, expected, seen, wake, start)
+        if self.use_model:
+            expected = self.model.step(cycle, list(self.results))
+            if not expected.empty():
+                self.presented[cycle] = expected
+            if self.check:
+                self.compare(cycle, expected, seen, wake, start)
 
         await RisingEdge(dut.clk)
         await Timer(1, unit="ns")
