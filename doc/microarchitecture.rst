@@ -718,9 +718,11 @@ A feedline shows at most one window per readout tone and one marker per
 cycle. A due window waits in its slot while an older window that shares a
 tone is still in the arm stage, and leaves one cycle after it, so a window
 never overtakes an older one of its tone however late it is. A window that is
-held this way is always late or muted by the gap rule. A marker leaves in the
-first cycle, at or after its entry cycle, in which every older event of its
-queue has left or leaves with it.
+held this way never runs. The merge stage sees it arrive after ``C - 9`` and
+marks it late on every tone, unless the gap mutes it on all of its tones, in
+which case it is only gap-muted. A marker leaves in the first cycle, at or
+after its entry cycle, in which every older event of its queue has left or
+leaves with it.
 
 The gap rule and the shot parity are decided where the queue releases an
 entry (``rqc_window_release``), because that is the one place that sees the
@@ -766,6 +768,15 @@ capture is decided in the cycle of its ERR.LATE pulse, so a ``late_clear`` in
 that cycle re-arms the capture for this event, as the clear leaves the ERR
 bit set. ``late_info`` changes in the cycle after the pulse, together with
 ERR. When several lanes have late events in one cycle, the lowest lane wins.
+
+An event late at release is counted in the cycle after its release. A window
+that becomes late because it was held in the arm stage is only known there
+when it leaves, so the merge stage reports it with the lane's other events of
+that cycle: its ERR.LATE pulse and its count come in the third cycle after it
+leaves, and its time is the window's queued time. If a lane reports a held
+window and a late release in one cycle, both are counted and ``late_info``
+takes the held window, because it is older in queue order. Of several held
+windows of one cycle it takes the oldest.
 
 ``err_info`` reports the lowest lane with an event in the cycle, and in that
 lane an unresolved event before a replaced pulse before a gap. Its qubit is
