@@ -293,9 +293,11 @@ class Timeline:
         """A window leaving in ``cycle``.
 
         The gap rule goes by queued times and lengths against every earlier
-        window of the tone. A late or gap-muted window takes no samples and
-        is shown in RESULT from max(W + 10, leave + 5, previous shown + 1),
-        so every tone completes its windows in queue order.
+        window of the tone. A window held past C - 10 behind an older window
+        of its tones is late on every tone, unless the gap mutes it on all of
+        them. A late or gap-muted window takes no samples and is shown in
+        RESULT from max(W + 10, leave + 5, previous shown + 1), so every tone
+        completes its windows in queue order.
         """
         event = item.event
         line = lane - LANE_ACQ0
@@ -304,16 +306,27 @@ class Timeline:
         last_cycle = (event.time + length - 1) >> 2
         # Cycles after C - 8 at which the window reaches the lane
         delay = min(cycle + ENTRY_LEAD - event.cycle, DELAY_MAX)
+        gaps = {}
+        for tone in mask_bits(event.tones):
+            limit = self.window_limit[8 * line + tone]
+            gaps[tone] = limit is not None and event.time < limit
+
+        held = cycle != event.cycle - ENTRY_LEAD
+        if held and not item.late and not all(gaps.values()):
+            item.late = True
+            self.late_count[lane] += 1
+            if self.late_info is None:
+                self.late_info = (event.time, lane)
+            self.reports.append(Report("LATE", cycle, lane, time=event.time))
+
         for tone in mask_bits(event.tones):
             qubit = 8 * line + tone
             limit = self.window_limit[qubit]
-            gap = limit is not None and event.time < limit
+            gap = gaps[tone]
             if gap:
                 self.reports.append(Report("WINDOW_GAP", cycle, lane, qubit, event.time))
             self.window_limit[qubit] = max(limit or 0, event.time + length + WINDOW_GAP)
             shown = last_cycle + RESULT_LATENCY
-            if not (item.late or gap) and cycle != event.cycle - ENTRY_LEAD:
-                raise AssertionError(f"model: window at {event.time} on qubit {qubit} runs but leaves in cycle {cycle}")
             if item.late or gap:
                 previous = self.window_shown[qubit]
                 shown = max(shown, cycle + MUTED_LATENCY, -1 if previous is None else previous + 1)

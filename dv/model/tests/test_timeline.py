@@ -168,6 +168,39 @@ def test_on_time_window_after_a_late_one_is_judged_by_queued_times():
     assert [report.name for report in timeline.reports] == ["LATE"]
 
 
+def held(tones, length=63, time=4374):
+    return window(time, tones=tones, length=length)
+
+
+def test_window_held_past_its_entry_cycle_is_late_on_every_tone():
+    # Both windows share cycle 1093; the second waits a cycle behind the first on tone 3
+    timeline, presented = run([(0, window(4372, tones=0b1110, length=99)), (0, held(0b1001))], 1200)
+    assert sorted(presented[1085].windows) == [1, 2, 3]
+    assert {tone: (item.late, item.gap) for tone, item in presented[1086].windows.items()} == {0: (1, 0), 3: (1, 1)}
+    assert shown(presented, 0) == [(4374, 1, 0, 1119)]
+    assert shown(presented, 3) == [(4372, 0, 0, 1127), (4374, 1, 1, 1128)]
+    assert timeline.late_count == [0] * 22 + [1, 0]
+    assert timeline.late_info == (4374, 22)
+    assert [(report.name, report.cycle, report.qubit) for report in timeline.reports] == [
+        ("LATE", 1084, 0), ("WINDOW_GAP", 1084, 3)]
+
+
+def test_window_held_and_gap_muted_on_every_tone_is_not_late():
+    timeline, presented = run([(0, window(4372, tones=0b1110, length=99)), (0, held(0b0110))], 1200)
+    assert {tone: (item.late, item.gap) for tone, item in presented[1086].windows.items()} == {1: (0, 1), 2: (0, 1)}
+    assert timeline.late_count == [0] * 24 and timeline.late_info is None
+    assert [report.name for report in timeline.reports] == ["WINDOW_GAP", "WINDOW_GAP"]
+
+
+def test_window_held_two_cycles_is_late_with_its_queued_time():
+    events = [(0, window(4372, tones=0b0011)), (0, held(0b0110, time=4373)), (0, held(0b1100, time=4375))]
+    timeline, presented = run(events, 1200)
+    assert [sorted(presented[cycle].windows) for cycle in (1085, 1086, 1087)] == [[0, 1], [1, 2], [2, 3]]
+    third = presented[1087].windows
+    assert {tone: (item.time, item.late, item.gap) for tone, item in third.items()} == {2: (4375, 1, 1), 3: (4375, 1, 0)}
+    assert timeline.late_count[22] == 2 and timeline.late_info == (4373, 22)
+
+
 def test_queue_depth_is_checked():
     events = [(0, pulse(0, 4000 + index)) for index in range(33)]
     timeline = Timeline(strict_depth=False)
