@@ -1149,6 +1149,19 @@ Top level
        previous program's boundary, held for record credits over HALT, still
        leaves
      - ``top_faults: rebase_after_held_boundary``
+   * - A window that waits in the arm stage behind an older window on one
+       tone and leaves a cycle after its entry cycle takes no samples on any
+       tone: it reports muted and late with its queued time in its results,
+       record and the fetched result, counts once in the late count, and sets
+       ERR.LATE and LATE_INFO, while the older window runs
+     - ``top_held: held_window_is_late``
+   * - The same window with every tone shared with the older window is
+       gap-muted only, with no late count, ERR.LATE or LATE_INFO
+     - ``top_held: held_window_gap_muted_everywhere``
+   * - Three windows in one cycle, each sharing a tone with the one before,
+       so the last leaves two cycles after its entry cycle: both held windows
+       are late on all their tones with their queued times
+     - ``top_held: window_held_two_cycles``
 
 Two of the meet tests take their reference cycle from inside the block,
 because the specification gives no cycle at the pins for it.
