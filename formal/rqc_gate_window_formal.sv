@@ -36,7 +36,9 @@ module rqc_gate_window_formal (
   logic                             marker_valid;
   logic                             gap_pulse;
   logic [                      2:0] gap_tone;
+  logic [                      3:0] late_count;
   // verilator lint_on UNUSEDSIGNAL
+  logic [                      2:0] late_tone;
   logic [              TONES*2-1:0] win_pos;
   logic [             TONES*12-1:0] win_len;
   logic [             TONES*10-1:0] win_wstart;
@@ -86,7 +88,9 @@ module rqc_gate_window_formal (
       .win_delay   (win_delay),
       .marker_valid(marker_valid),
       .gap_pulse   (gap_pulse),
-      .gap_tone    (gap_tone)
+      .gap_tone    (gap_tone),
+      .late_count  (late_count),
+      .late_tone   (late_tone)
   );
 
   // Start in reset
@@ -154,6 +158,7 @@ module rqc_gate_window_formal (
   logic [TONES*FIELD_W-1:0] tone_fields_reg;
   logic [TONES*FIELD_W-1:0] decided_fields_reg;
   logic limit_seen_reg;
+  logic [2:0] late_tone_reg;
 
   always @(posedge clk) begin
     limits_pass_reg    <= u_release.limit_en || test_mode;
@@ -162,6 +167,7 @@ module rqc_gate_window_formal (
     tone_fields_reg    <= tone_fields;
     decided_fields_reg <= decided_fields;
     limit_seen_reg     <= started_reg && u_release.limit_reg[0] != '0;
+    late_tone_reg      <= late_tone;
   end
 
   // Properties
@@ -172,7 +178,8 @@ module rqc_gate_window_formal (
       a_release_reset : assert (core_rst_n || u_release.limit_en);
       a_release_held : assert (limits_pass_reg || limits == limits_reg);
       a_window_load : assert (!(|u_window.valid) || u_window.fields_en);
-      a_window_held : assert (fields_pass_reg || tone_fields == tone_fields_reg);
+      a_window_held :
+      assert (fields_pass_reg || (tone_fields == tone_fields_reg && late_tone == late_tone_reg));
 
       c_release_shut : cover (core_rst_n && !test_mode && !u_release.limit_en && limit_seen_reg);
       c_release_sync : cover (core_rst_n && sync_clear && !rel_valid && limit_seen_reg);
