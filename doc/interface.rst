@@ -550,7 +550,10 @@ An event that reaches ERR one cycle before the write is cleared with the
 others (LATE_INFO then keeps its old value until the next late event), and
 one that reaches it in the cycle after sets the bit again, with ``irq`` low
 for that one cycle. When several late events reach ERR in one cycle,
-LATE_INFO takes the lowest lane.
+LATE_INFO takes the lowest lane. An event late at its release reaches ERR in
+the cycle after the release, and a window that is late because it left the
+arm stage after ``C - 10`` reaches it in the third cycle after it leaves. If
+both of one lane reach ERR in one cycle, LATE_INFO takes the window.
 
 ERR_INFO takes one report a cycle. A lane event (UNRESOLVED, REPLACED,
 WINDOW_GAP or CUT) reaches ERR and ERR_INFO in the third cycle after it

@@ -297,19 +297,12 @@ reason.
   port). In the chip such a path starts at a neighbour's register on a tree
   of similar latency, so these counts overstate the buffers a full layout
   would need. Their power has not been estimated.
-- A window that waits in the arm stage behind an older window of one of its
-  tones, and so leaves after its entry cycle, still runs a cycle or two late
-  on the tones the gap does not mute. Its result and record carry the
-  shifted time and no late flag, and it is not counted late, where the
-  specification has it take no samples and report late on every tone with
-  its queued time. Two cases of `make test-top_held` fail on this
-  (`held_window_is_late`, `window_held_two_cycles`). The same window with
-  every tone gap-muted passes.
-- The model decides that a held window is late in the cycle it leaves the
-  arm stage, before that cycle's releases, so it takes LATE_INFO ahead of an
-  event released late in the same cycle on a lower lane. The specification
-  gives no cycle in which either reaches ERR, so this order is the model's
-  choice, and no test has the two meet.
+- The model captures LATE_INFO in the order in which it finds late events,
+  a held window in the cycle it leaves the arm stage, where the block takes
+  the first event to reach ERR (a release in the next cycle, a held window
+  in the third). The two orders differ only when a held window and an event
+  released late on another lane reach ERR within two cycles of each other,
+  and no test has them meet.
 - Programming rules that the specification states, with the outcome left
   undefined or the event dropped where they are broken:
   - pulses on one tone that start in consecutive cycles: the second is
