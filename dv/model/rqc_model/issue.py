@@ -76,6 +76,28 @@ def mask_bits(mask):
     return [bit for bit in range(16) if mask >> bit & 1]
 
 
+# Time order
+# Times are 48-bit sample counts, ordered by their difference as a signed 48-bit number.
+
+
+def time_diff(first, second):
+    """``first - second`` as a signed 48-bit number."""
+    return ((first - second + (1 << 47)) & TIME_MASK) - (1 << 47)
+
+
+def earlier(first, second):
+    return time_diff(first, second) < 0
+
+
+def later_time(first, second):
+    return second if earlier(first, second) else first
+
+
+def unwrap(time, reference):
+    """The time nearest ``reference`` whose low 48 bits are ``time``."""
+    return reference + time_diff(time, reference)
+
+
 @dataclass
 class QueueEvent:
     """A queue entry plus where it came from.
@@ -310,7 +332,7 @@ class Issue:
         if self.shot_hook is not None:
             before = self.cursor
             self.shot_hook(self, boundary)
-            if self.cursor < before:
+            if earlier(self.cursor, before):
                 raise ValueError("a shot boundary never moves the cursor back")
         boundary.after = self.cursor
         return [step]

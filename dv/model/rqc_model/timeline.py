@@ -12,10 +12,14 @@ from .issue import (
     LANE_FLUX0,
     NUM_LANES,
     NUM_QUBITS,
+    TIME_MASK,
+    earlier,
     global_tone,
     lane_kind,
+    later_time,
     mask_bits,
     tone_qubit,
+    unwrap,
 )
 
 RELEASE_LEAD = 20
@@ -194,7 +198,8 @@ class Timeline:
         if not queue:
             return
         written, event = queue[0]
-        if cycle < written + self.write_latency or cycle < event.cycle - RELEASE_LEAD:
+        due = self._due_cycle(event)
+        if cycle < written + self.write_latency or cycle < due - RELEASE_LEAD:
             return
         if self.room_after_leave:
             held = len(self.arm[lane])
@@ -206,9 +211,9 @@ class Timeline:
         late = False
         if event.type != EV_MARKER:
             previous = self.last_time[lane]
-            late = cycle > event.cycle - MIN_LEAD or (previous is not None and event.time < previous)
+            late = cycle > due - MIN_LEAD or (previous is not None and earlier(event.time, previous))
         self.last_time[lane] = event.time
-        leave = max(event.cycle - ENTRY_LEAD, cycle + 1)
+        leave = max(due - ENTRY_LEAD, cycle + 1)
         if event.type == EV_MARKER and self.arm[lane]:
             # A marker never passes an event queued before it, even one with a later time
             leave = max(leave, max(item.leave for item in self.arm[lane]))
@@ -229,6 +234,10 @@ class Timeline:
             if self.late_info is None:
                 self.late_info = (event.time, lane)
             self.reports.append(Report("LATE", cycle, lane, time=event.time))
+
+    def _due_cycle(self, event):
+        """Cycle of the event's time, taken as the one nearest the current cycle."""
+        return unwrap(event.time, 4 * self.cycle) >> 2
 
     def _check_depth(self, cycle, lane):
         held = sum(1 for written, _ in self.queues[lane] if written <= cycle)
@@ -301,18 +310,20 @@ class Timeline:
         line = lane - LANE_ACQ0
         length = max(event.win_len, MIN_WINDOW - 1) + 1
         first = mask_bits(event.tones)[0] if event.tones else 0
-        last_cycle = (event.time + length - 1) >> 2
+        due = self._due_cycle(event)
+        last_cycle = (4 * due + event.position + length - 1) >> 2
         # Cycles after C - 8 at which the window reaches the lane
-        delay = min(cycle + ENTRY_LEAD - event.cycle, DELAY_MAX)
+        delay = min(cycle + ENTRY_LEAD - due, DELAY_MAX)
         for tone in mask_bits(event.tones):
             qubit = 8 * line + tone
             limit = self.window_limit[qubit]
-            gap = limit is not None and event.time < limit
+            gap = limit is not None and earlier(event.time, limit)
             if gap:
                 self.reports.append(Report("WINDOW_GAP", cycle, lane, qubit, event.time))
-            self.window_limit[qubit] = max(limit or 0, event.time + length + WINDOW_GAP)
+            free = (event.time + length + WINDOW_GAP) & TIME_MASK
+            self.window_limit[qubit] = free if limit is None else later_time(limit, free)
             shown = last_cycle + RESULT_LATENCY
-            if not (item.late or gap) and cycle != event.cycle - ENTRY_LEAD:
+            if not (item.late or gap) and cycle != due - ENTRY_LEAD:
                 raise AssertionError(f"model: window at {event.time} on qubit {qubit} runs but leaves in cycle {cycle}")
             if item.late or gap:
                 previous = self.window_shown[qubit]

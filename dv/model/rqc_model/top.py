@@ -15,8 +15,12 @@ from .issue import (
     NUM_LANES,
     Issue,
     RECORD_DEPTH,
+    TIME_MASK,
+    earlier,
+    later_time,
     mask_bits,
     tone_qubit,
+    unwrap,
 )
 from .timeline import LANE_LEAD, MIN_LEAD, REBASE_LEAD, RELEASE_LEAD, Timeline
 
@@ -372,7 +376,7 @@ class TopModel:
         run. With ``stop_after`` a STOP leaves only that many of the run's
         quantum entries to issue.
         """
-        run_cycle = (cursor_start - 4 * REBASE_LEAD) >> 2
+        run_cycle = (unwrap(cursor_start, 4 * self.cycle) - 4 * REBASE_LEAD) >> 2
         if run_cycle < self.cycle:
             raise ValueError("RUN before the cycle the model has reached")
         if rebase is not None:
@@ -624,7 +628,7 @@ class TopModel:
                 if report.name == "DUP_QUBIT":
                     # Issue drops the operation no later than it could write the bundle's events in time
                     first = earliest if self.last_write is None else max(earliest, self.last_write + 1)
-                    last = max(first, (self.issue.cursor >> 2) - MIN_LEAD)
+                    last = max(first, (unwrap(self.issue.cursor, 4 * first) >> 2) - MIN_LEAD)
                     self.dup_reports.append((first - ISSUE_MIN_LATENCY + 1, last + 1, report.qubit))
             for step in steps:
                 cycle = earliest if self.last_write is None else max(earliest, self.last_write + 1)
@@ -632,7 +636,8 @@ class TopModel:
                 for event in step.events:
                     self.timeline.write(cycle, event)
                     self._count_shots(event)
-                    if event.type != EV_MARKER and event.cycle - MIN_LEAD - self.tight_margin < cycle + 1 <= event.cycle - MIN_LEAD:
+                    due = unwrap(event.time, 4 * cycle) >> 2
+                    if event.type != EV_MARKER and due - MIN_LEAD - self.tight_margin < cycle + 1 <= due - MIN_LEAD:
                         self.tight.append((cycle, event))
 
     def _count_shots(self, event):
@@ -647,7 +652,7 @@ class TopModel:
     def _shot(self, issue, boundary):
         # The markers are written in this entry's first step, no earlier than its own slot
         now = self.earliest if self.last_write is None else max(self.earliest, self.last_write + 1)
-        floor = 4 * (now + 1) + 4 * REBASE_LEAD
+        floor = (4 * (now + 1) + 4 * REBASE_LEAD) & TIME_MASK
         number = len(issue.shots) - self.marks["shots"]
         if len(issue.shots) in self.boundary_tables:
             issue.set_table(self.boundary_tables.pop(len(issue.shots)))
@@ -655,14 +660,14 @@ class TopModel:
         if number in self.rebase:
             reported = self.rebase[number]
             moved = reported != issue.cursor
-            if reported < max(issue.cursor, floor) or (moved and reported & 3):
+            if earlier(reported, later_time(issue.cursor, floor)) or (moved and reported & 3):
                 self.rebase_faults.append((number, reported, issue.cursor, floor))
             else:
                 issue.cursor = reported
-        elif issue.cursor < floor:
+        elif earlier(issue.cursor, floor):
             self.uncertain.append(("rebase", boundary))
             issue.cursor = floor
-        if issue.credits < self.setup.record_reserve:
+        if issue.credits < record_reserve(self.setup.record_reserve):
             self.uncertain.append(("record reserve", boundary))
 
     # One cycle
@@ -764,7 +769,8 @@ class TopModel:
                 self.pulse_starts[LANE_ACQ0 + line] += 1
             marker = inputs.marker_counts.get(line, 0)
             adc = self.adc(cycle, line) if self.adc else [(0, 0)] * 4
-            results = self.feedlines[line].step(adc, self.ro_lines[line].acc, self.ro_lines[line].freq, 4 * cycle, windows, marker)
+            timebase = 4 * cycle & TIME_MASK
+            results = self.feedlines[line].step(adc, self.ro_lines[line].acc, self.ro_lines[line].freq, timebase, windows, marker)
             results = sorted(results + self.muted_results.pop((line, cycle), []), key=lambda result: result.tone)
             self._results(line, results)
             busy = busy or self.feedlines[line].busy or any(key[0] == line for key in self.muted_results)
@@ -829,6 +835,11 @@ class TopModel:
                                      f"tones {sorted(state['running'] - state['reported'])} report")
             self.records.append(Record(result.event_time, self.version, result.mask, state["bits"], int(result.late),
                                        int(result.record_gap), line, result.shot, state["leaked"]))
+
+
+def record_reserve(value):
+    """Credits a shot boundary waits for: RECORD_CFG[5:0], where values above 32 act as 32."""
+    return min(value & 0x3F, RECORD_DEPTH)
 
 
 def result_state(result):
