@@ -1149,6 +1149,40 @@ Top level
        previous program's boundary, held for record credits over HALT, still
        leaves
      - ``top_faults: rebase_after_held_boundary``
+   * - Twelve 48-sample XY pulses 100 samples apart on qubit 0, with SYNC to
+       EPOCH 2^48 - 672 and RUN right after it, so the timebase wraps among
+       them: every DAC word, no late event, LATE_INFO zero, HALTED and
+       DRAINED
+     - ``top_time: pulses_across_the_wrap``
+   * - Eight 201-sample windows 300 samples apart on readout tone 0 of
+       feedline 0 across the wrap (EPOCH 2^48 - 1472): every record, result
+       register and flag against the model, no flag set
+     - ``top_time: windows_across_the_wrap``
+   * - A shot boundary left after a result fetch with the cursor before the
+       wrap and TIMEBASE + 192 after it: REBASE past the wrap and the pulse
+       behind the boundary on time
+     - ``top_time: rebase_across_the_wrap``
+   * - A window timed before the wrap and queued behind one past it is late
+       and muted by the gap, and a later window runs
+     - ``top_time: gap_across_the_wrap``
+   * - A window 16 samples before the window released ahead of it on its
+       queue, on another tone and with the wrap between them, is late by
+       the order rule alone
+     - ``top_time: order_across_the_wrap``
+   * - RECORD_CFG 33 and 63 with all 32 credits free: the boundary is left
+       at once, REBASE counts it, the pulse plays at the model's sample and
+       the block is HALTED and DRAINED within 2,000 cycles
+     - ``top_time_reserve: record_reserve_33``, ``record_reserve_63``
+
+The wrap tests SYNC to an epoch just below 2^48 and RUN right after it, so
+where the wrap falls among the events depends on the cycle in which the RUN
+takes effect. Each test checks from CURSOR_START that its events lie on both
+sides of the wrap and fails otherwise. The order test needs the wrap within
+16 samples, so it first runs a lone HALT to measure how far CURSOR_START
+lies from the epoch, and then SYNCs again with the epoch moved by that
+distance. The model orders every pair of times by their difference taken
+as a signed 48-bit number, and its own tests of the wrap and of the record
+reserve clamp run in ``make test-model``.
 
 Two of the meet tests take their reference cycle from inside the block,
 because the specification gives no cycle at the pins for it.
