@@ -60,6 +60,7 @@ module rqc_event_queue #(
   reg head_fresh_reg;
   reg head_order_late_reg;
   reg [`RQC_TIME_W-1:0] prev_time_reg;
+  reg prev_valid_reg;
   reg [CYCLE_W-1:0] now_cycle_reg;
 
   wire [`RQC_ENTRY_W-1:0] fetch_entry;
@@ -170,10 +171,13 @@ module rqc_event_queue #(
   assign head_near  = head_measure[DELTA_W];
 
   // Order check against the event released just before
-  // A SYNC may move the timebase back, so it forgets the last time. It is
-  // only honoured with every queue empty.
+  // Times are compared modulo 2^48 by the sign of their difference, and a
+  // cleared valid flag means no earlier event. A SYNC may move the timebase
+  // back, so it forgets the last time. It is only honoured with every queue
+  // empty.
   wire [`RQC_TIME_W-1:0] before_time = head_valid_reg ? head_time : prev_time_reg;
-  wire order_late_next = fetch_time < before_time;
+  wire before_valid = head_valid_reg | prev_valid_reg;
+  wire order_late_next = before_valid & ($signed(fetch_time - before_time) < 0);
 
   always @(posedge clk) begin
     if (!core_rst_n) begin
@@ -197,11 +201,14 @@ module rqc_event_queue #(
 
   always @(posedge storage_clk) begin
     if (!core_rst_n) begin
-      prev_time_reg <= {`RQC_TIME_W{1'b0}};
+      prev_time_reg  <= {`RQC_TIME_W{1'b0}};
+      prev_valid_reg <= 1'b0;
     end else if (release_head) begin
-      prev_time_reg <= head_time;
+      prev_time_reg  <= head_time;
+      prev_valid_reg <= 1'b1;
     end else if (sync_clear) begin
-      prev_time_reg <= {`RQC_TIME_W{1'b0}};
+      prev_time_reg  <= {`RQC_TIME_W{1'b0}};
+      prev_valid_reg <= 1'b0;
     end
   end
 

@@ -29,8 +29,10 @@ module rqc_window_release (
   wire is_marker = rel_valid && rel_type == `RQC_EV_MARKER;
 
   // First free sample of each tone
-  // The limit only grows, so a short window inside a long one never lets a
-  // later window run while the long one still reads its weights.
+  // The limit only moves later, so a short window inside a long one never lets
+  // a later window run while the long one still reads its weights. Times are
+  // compared modulo 2^48 by the sign of their difference, and a tone whose
+  // valid flag is clear has no earlier window.
   wire [11:0] length_m1 = rel_len < LEN_MIN ? LEN_MIN : rel_len;
   wire [TIME_W-1:0] window_limit = rel_time + {{(TIME_W - 12) {1'b0}}, length_m1} + GAP + 1'b1;
 
@@ -47,14 +49,16 @@ module rqc_window_release (
   );
 
   reg [TIME_W-1:0] limit_reg[0:TONES-1];
+  reg [TONES-1:0] limit_valid_reg;
   reg [TONES-1:0] gap;
   reg [TONES-1:0] raise;
   integer t;
 
   always @(*) begin
     for (t = 0; t < TONES; t = t + 1) begin
-      gap[t]   = rel_tones[t] && rel_time < limit_reg[t];
-      raise[t] = is_window && rel_tones[t] && window_limit > limit_reg[t];
+      gap[t] = rel_tones[t] && limit_valid_reg[t] && $signed(rel_time - limit_reg[t]) < 0;
+      raise[t] = is_window && rel_tones[t] &&
+          (!limit_valid_reg[t] || $signed(limit_reg[t] - window_limit) < 0);
     end
   end
 
@@ -62,8 +66,10 @@ module rqc_window_release (
     for (t = 0; t < TONES; t = t + 1) begin
       if (!core_rst_n || sync_clear) begin
         limit_reg[t] <= {TIME_W{1'b0}};
+        limit_valid_reg[t] <= 1'b0;
       end else if (raise[t]) begin
         limit_reg[t] <= window_limit;
+        limit_valid_reg[t] <= 1'b1;
       end
     end
   end
