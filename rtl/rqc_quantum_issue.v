@@ -259,7 +259,10 @@ module rqc_quantum_issue (
 
   wire expand_busy;
   wire pipe_empty = !s1_valid_reg && !expand_busy;
-  wire shot_release = (shot_state_reg == SHOT_WAIT) && (credits_free >= record_reserve) &&
+  // A reserve above the record FIFO's 32 credits acts as 32
+  localparam [5:0] RESERVE_MAX = `RQC_RECORD_DEPTH;
+  wire [5:0] reserve_limit = (record_reserve > RESERVE_MAX) ? RESERVE_MAX : record_reserve;
+  wire shot_release = (shot_state_reg == SHOT_WAIT) && (credits_free >= reserve_limit) &&
       !commit_pending && !copy_busy;
 
   always @(posedge clk) begin
@@ -297,7 +300,9 @@ module rqc_quantum_issue (
   // ---------------------------------------------------------------- Cursor
 
   wire [TW-1:0] run_cursor = timebase + REBASE_SAMPLES;
-  wire shot_moves = (cursor_reg < rebase_time_reg);
+  // The cursor is behind the re-base target when their difference, taken as
+  // a signed 48-bit number, is negative
+  wire shot_moves = $signed(cursor_reg - rebase_time_reg) < 0;
   wire [TW-1:0] shot_cursor = shot_moves ? rebase_time_reg : cursor_reg;
 
   always @(posedge clk) begin
