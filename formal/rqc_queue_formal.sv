@@ -217,23 +217,36 @@ module rqc_queue_formal (
     return $signed(cycle - now_cycle);
   endfunction
 
-  // Time of the last release, cleared by SYNC
+  // Time of the last release, forgotten at a reset or SYNC
   logic [`RQC_TIME_W-1:0] last_time_reg;
+  logic                   last_valid_reg;
 
   always_ff @(posedge clk) begin
     if (!core_rst_n) begin
-      last_time_reg <= '0;
+      last_time_reg  <= '0;
+      last_valid_reg <= 1'b0;
     end else if (rel_valid) begin
-      last_time_reg <= rel_entry[`RQC_ENTRY_W-1:TIME_LSB];
+      last_time_reg  <= rel_entry[`RQC_ENTRY_W-1:TIME_LSB];
+      last_valid_reg <= 1'b1;
     end else if (sync_clear) begin
-      last_time_reg <= '0;
+      last_time_reg  <= '0;
+      last_valid_reg <= 1'b0;
     end
   end
+
+  // Times compare modulo 2^48
+  function automatic logic earlier(logic [`RQC_TIME_W-1:0] time_a,
+                                   logic [`RQC_TIME_W-1:0] time_b);
+    logic [`RQC_TIME_W-1:0] distance;
+    distance = time_a - time_b;
+    return distance[`RQC_TIME_W-1];
+  endfunction
 
   wire rel_marker = rel_entry[`RQC_EV_TYPE] == `RQC_EV_MARKER;
   wire signed [CYCLE_W-1:0] rel_lead = lead(rel_entry[`RQC_ENTRY_W-1:TIME_LSB+2]);
   wire rel_past = rel_lead < MIN_LEAD;
-  wire rel_early = rel_entry[`RQC_ENTRY_W-1:TIME_LSB] < last_time_reg;
+  wire [`RQC_TIME_W-1:0] rel_time = rel_entry[`RQC_ENTRY_W-1:TIME_LSB];
+  wire rel_early = last_valid_reg && earlier(rel_time, last_time_reg);
   wire signed [CYCLE_W-1:0] tag_lead = lead(tag_entry_reg[`RQC_ENTRY_W-1:TIME_LSB+2]);
   wire tag_due = tag_valid_reg && tag_ahead_reg == '0 && tag_age_reg >= AGE_W'(WRITE_LATENCY)
       && tag_lead <= RELEASE_LEAD;
@@ -252,10 +265,16 @@ module rqc_queue_formal (
       c_late_by_order : cover (rel_valid && rel_late && !rel_past);
       c_due_at_lead : cover (rel_valid && rel_lead == RELEASE_LEAD && tag_out);
       a_last_time : assert (dut.prev_time_reg == last_time_reg);
+      a_last_valid : assert (dut.prev_valid_reg == last_valid_reg);
+      c_order_across_wrap : cover (rel_valid && last_valid_reg && rel_time < last_time_reg
+          && !rel_early && !rel_late);
+      c_late_across_wrap : cover (rel_valid && last_valid_reg && rel_time > last_time_reg
+          && rel_early && !rel_past && rel_late);
       if (dut.head_valid_reg) begin
         a_head_delta : assert (dut.head_delta == head_delta);
         a_head_near : assert (dut.head_near == (head_lead <= RELEASE_LEAD));
-        a_head_order : assert (dut.head_order_late_reg == (head_time < last_time_reg));
+        a_head_order : assert (dut.head_order_late_reg ==
+            (last_valid_reg && earlier(head_time, last_time_reg)));
       end
     end
   end

@@ -30,6 +30,7 @@ module rqc_event_queue_chk #(
   longint         held_cycle  [$];
   longint         cycle_count;
   logic   [ 47:0] last_time;
+  logic           last_valid;
 
   function automatic longint lead(logic [127:0] entry);
     logic [45:0] distance;
@@ -37,11 +38,19 @@ module rqc_event_queue_chk #(
     return longint'($signed(distance));
   endfunction
 
+  // Times compare modulo 2^48
+  function automatic logic earlier(logic [47:0] time_a, logic [47:0] time_b);
+    logic [47:0] distance;
+    distance = time_a - time_b;
+    return distance[47];
+  endfunction
+
   always @(posedge clk) begin
     if (!core_rst_n) begin
       held_entry.delete();
       held_cycle.delete();
       last_time   <= '0;
+      last_valid  <= 1'b0;
       cycle_count <= 0;
     end else begin
       cycle_count <= cycle_count + 1;
@@ -70,11 +79,15 @@ module rqc_event_queue_chk #(
         a_late_rule :
         assert (rel_late == (rel_entry[79:78] != 2'd3 && (lead(
             rel_entry
-        ) < MIN_LEAD || rel_entry[127:80] < last_time)))
+        ) < MIN_LEAD || (last_valid && earlier(
+            rel_entry[127:80], last_time
+        )))))
         else $error("late flag %0d against the late rule", rel_late);
-        last_time <= rel_entry[127:80];
+        last_time  <= rel_entry[127:80];
+        last_valid <= 1'b1;
       end else if (sync_clear) begin
-        last_time <= '0;
+        last_time  <= '0;
+        last_valid <= 1'b0;
       end
       if (rel_valid) begin
         if (held_entry.size() > 0) begin

@@ -37,9 +37,13 @@ module rqc_issue_chk (
   localparam [`RQC_ERR_W-1:0] ISSUE_ERRORS = (1 << `RQC_ERR_DUP_QUBIT) |
       (1 << `RQC_ERR_RECORD_DROP);
 
+  // Properties that look back one edge also need that edge out of reset,
+  // because a reset low for exactly one edge leaves the cleared value to be
+  // compared with the value from before the reset.
+
   // Issue FIFO handshake
   assert property (@(posedge clk) disable iff (in_reset)
-      s_qi_valid && !s_qi_ready |=> s_qi_valid && $stable(
+      !in_reset && s_qi_valid && !s_qi_ready |=> s_qi_valid && $stable(
       s_qi_kind
   ) && $stable(
       s_qi_data
@@ -70,8 +74,16 @@ module rqc_issue_chk (
   assert property (@(posedge clk) disable iff (in_reset) !after_reset |-> queue_ready == m_q_ready)
   else $error("ready copy %h against the queues' ready %h", queue_ready, m_q_ready);
 
-  // Cursor never moves back except when the RUN cursor is loaded
-  assert property (@(posedge clk) disable iff (in_reset) !run_load |=> cursor >= $past(cursor))
+  // Cursor never moves back, modulo 2^48, except when the RUN cursor is loaded
+  function automatic logic earlier(input logic [`RQC_TIME_W-1:0] time_a,
+                                   input logic [`RQC_TIME_W-1:0] time_b);
+    logic [`RQC_TIME_W-1:0] distance;
+    distance = time_a - time_b;
+    return distance[`RQC_TIME_W-1];
+  endfunction
+
+  assert property (@(posedge clk) disable iff (in_reset)
+      !in_reset && !run_load |=> !earlier(cursor, $past(cursor)))
   else $error("cursor decreased");
 
   // Entries of a new run wait for the RUN cursor
@@ -80,13 +92,13 @@ module rqc_issue_chk (
 
   // REBASE counts only the run's own boundaries
   assert property (@(posedge clk) disable iff (in_reset)
-      shot_release && stale_shot && !run_pulse |=> $stable(
+      !in_reset && shot_release && stale_shot && !run_pulse |=> $stable(
       rebase
   ))
   else $error("REBASE changed at a boundary of the previous program");
 
   assert property (@(posedge clk) disable iff (in_reset)
-      shot_release && !stale_shot && !run_pulse |=> rebase[63:48] == $past(
+      !in_reset && shot_release && !stale_shot && !run_pulse |=> rebase[63:48] == $past(
       rebase[63:48]
   ) + 16'd1)
   else $error("REBASE count did not step at a boundary");
@@ -96,7 +108,8 @@ module rqc_issue_chk (
   else $error("expansion while the commit copy runs");
 
   // A copy may only start with no operation looked up and not yet written
-  assert property (@(posedge clk) disable iff (in_reset) $rose(copy_busy) |-> !lookup_busy)
+  assert property (@(posedge clk) disable iff (in_reset)
+      $past(!in_reset) && $rose(copy_busy) |-> !lookup_busy)
   else $error("commit copy started under a looked-up operation");
 
   assert property (@(posedge clk) disable iff (in_reset)

@@ -82,20 +82,25 @@ module rqc_queue_formal_twin #(
     end
   end
 
-  // Lead of an entry's cycle over now, and the last released time
+  // Lead of an entry's cycle over now, and the last released time with a flag
+  // that is clear while nothing was released since a reset or SYNC
   function automatic logic signed [45:0] lead(logic [45:0] cycle);
     return $signed(cycle - now_cycle);
   endfunction
 
   logic [47:0] last_time;
+  logic        last_valid;
 
   always_ff @(posedge clk) begin
     if (!core_rst_n) begin
-      last_time <= '0;
+      last_time  <= '0;
+      last_valid <= 1'b0;
     end else if (rel_valid) begin
-      last_time <= rel_entry[127:80];
+      last_time  <= rel_entry[127:80];
+      last_valid <= 1'b1;
     end else if (sync_clear) begin
-      last_time <= '0;
+      last_time  <= '0;
+      last_valid <= 1'b0;
     end
   end
 
@@ -123,7 +128,8 @@ module rqc_queue_formal_twin #(
   wire tag_due = tag_oldest && tag_lead <= RELEASE_LEAD;
   wire rel_marker = rel_entry[79:78] == 2'd3;
   wire rel_past = rel_lead < MIN_LEAD;
-  wire rel_early = rel_entry[127:80] < last_time;
+  wire [47:0] rel_distance = rel_entry[127:80] - last_time;
+  wire rel_early = last_valid && rel_distance[47];
 
   // Environment the proof assumes
   a_write_when_ready :
