@@ -20,6 +20,8 @@ from rqc_model.issue import EV_WINDOW, QueueEvent
 # Simulated-time watchdog per test, well above the longest passing run
 WATCHDOG_US = 100
 
+TIME_MASK = (1 << 48) - 1
+
 X90 = 0x01
 Z90 = 0x02
 H = 0x03
@@ -526,3 +528,88 @@ async def core_reset_under_traffic(dut):
 async def block_reset_under_traffic(dut):
     """The same with rst_n."""
     await reset_under_traffic(dut, "rst_n")
+
+
+def earlier(time_a, time_b):
+    """Modular order of two 48-bit times: a is earlier when a - b is negative as a signed 48-bit number."""
+    return ((time_a - time_b) & TIME_MASK) >= 1 << 47
+
+
+def marker_times(env):
+    return [entry >> 80 for _, step in env.writes for lane, entry in sorted(step.items())
+            if lane == 22 and (entry >> 78) & 3 == 3]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def shot_boundary_across_wrap(dut):
+    """A boundary takes the later of the cursor and the timebase plus 192 modulo 2^48.
+
+    In the first run the cursor is advanced past 2^48 while the target is
+    still below it, so the boundary leaves the cursor alone. In the second the
+    boundary is held until the target has wrapped, with the cursor still below
+    2^48, so the boundary moves the cursor to the target.
+    """
+    wrap = 1 << 48
+    env = IssueEnv(dut, make_table(), seed=31, valid_prob=1.0, ready_prob=1.0, credits=4, reserve=4,
+                   timebase=wrap - 4 * 1000)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    first_start = env.cursor_start
+    env.send([(KIND_ADVANCE, 4000), (KIND_SHOT, 0)])
+    await env.drain()
+    first_cursor = (first_start + 4000) & TIME_MASK
+    first_target = (env.rebase_times[0] + REBASE_SAMPLES) & TIME_MASK
+    first_rebase = int(dut.rebase.value)
+
+    env.cursor_start = None
+    env._run_seen = False
+    env.credits = 0
+    env.run()
+    await env.cycles(2)
+    second_start = env.cursor_start
+    env.send([(KIND_ADVANCE, 8), (KIND_SHOT, 0)])
+    await env.cycles(1100)
+    assert len(env.rebase_times) == 1, "the second boundary left without credits"
+    env.credits = 4
+    await env.drain()
+    second_cursor = (second_start + 8) & TIME_MASK
+    second_target = (env.rebase_times[1] + REBASE_SAMPLES) & TIME_MASK
+    second_rebase = int(dut.rebase.value)
+    env.send([(KIND_ADVANCE, 8), (KIND_SHOT, 0)])
+    await env.drain()
+
+    # The case needs the two times on either side of the wrap
+    assert first_cursor < first_target and not earlier(first_cursor, first_target)
+    assert second_cursor > second_target and earlier(second_cursor, second_target)
+    faults = []
+    if first_rebase != (1 << 48 | first_cursor):
+        faults.append(f"REBASE {first_rebase:#x} after the first boundary, expected count 1, cursor {first_cursor:#x}")
+    if second_rebase != (1 << 48 | second_target):
+        faults.append(f"REBASE {second_rebase:#x} after the second boundary, expected count 1, "
+                      f"cursor {second_target:#x}")
+    expected = [first_cursor, second_cursor, (second_target + 8) & TIME_MASK]
+    if marker_times(env) != expected:
+        faults.append(f"marker times {[hex(time) for time in marker_times(env)]}, "
+                      f"expected {[hex(time) for time in expected]}")
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def record_reserve_above_credits(dut):
+    """A RECORD_CFG reserve of 33 or 63 acts as 32, so a boundary with every credit free is left at once."""
+    op = asm.operation(X90, mask=0x0001)
+    part = [(KIND_SHOT, 0), (KIND_ADVANCE, 100), (KIND_OP, op)]
+    env = IssueEnv(dut, make_table(), seed=37, valid_prob=1.0, ready_prob=1.0, credits=32, reserve=33)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    env.send(part)
+    await env.drain(2000)
+    env.reserve = 63
+    env.send(part)
+    await env.drain(2000)
+    faults, _ = check_run(env, part + part, "reserve")
+    if len(env.rebase_times) != 2:
+        faults.append(f"{len(env.rebase_times)} boundaries left, expected 2")
+    assert not faults, "\n".join(faults)

@@ -332,6 +332,59 @@ async def test_sync(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_order_and_gap_across_wrap(dut):
+    """Events and windows whose times cross 2^48 follow the order and gap rules modulo 2^48.
+
+    Legal spacing across the wrap gives no late event and no gap bit. A pulse
+    queued behind a later one and a window inside the one before it are still
+    caught when the two lie on either side of the wrap.
+    """
+    env = await new_env(dut)
+    env.check = False
+    await env.run(10)
+    wrap = 1 << 48
+    await sync_edge(env, wrap - 4 * 300)
+    restart(env)
+    env.check = True
+    await env.run(2)
+    now = env.cycle
+    assert 4 * now < wrap - 1000, f"timebase {4 * now:x} after the SYNC"
+
+    # Legal: a pulse train, two pulses next to the wrap, a window train and a
+    # window that spans the wrap
+    for index in range(8):
+        env.queue(pulse(0, 4 * (now + 40 + 50 * index), 1))
+    env.queue(pulse(1, wrap - 4, 1))
+    env.queue(pulse(1, wrap + 4, 1))
+    train = [(4 * (now + 40) + 400 * index, 0b0001) for index in range(6)]
+    for time, tones in sorted(train + [(wrap - 16, 0b0010), (wrap + 100, 0b0010)]):
+        env.queue(window(0, time, tones))
+
+    # Violations: the second pulse is earlier than the first, and the second
+    # window starts inside the first, which ends at wrap + 32
+    env.queue(pulse(2, wrap + 4, 1))
+    env.queue(pulse(2, wrap - 4, 1))
+    env.queue(window(1, wrap - 32, 0b0001, 63))
+    env.queue(window(1, wrap + 8, 0b0001))
+    env.queue(window(1, wrap + 400, 0b0001))
+    await env.drain()
+    env.check_clean()
+
+    assert env.model.late_count[:3] == [0, 0, 1], f"late counts {env.model.late_count[:3]}"
+    assert env.model.late_count[LANE_ACQ0:] == [0, 0]
+    assert len(env.err_cycles.get(ERR_LATE, [])) == 1, f"LATE in cycles {env.err_cycles.get(ERR_LATE)}"
+    windows = [(inputs.windows[tone].time & (wrap - 1), tone, inputs.windows[tone].late, inputs.windows[tone].gap)
+               for inputs in env.presented.values() for tone in inputs.windows]
+    flagged = [item for item in windows if item[2] or item[3]]
+    assert len(windows) == 11, f"{len(windows)} windows presented"
+    assert flagged == [(8, 8, 0, 1)], f"flagged windows {flagged}"
+    assert len(env.err_cycles.get(ERR_WINDOW_GAP, [])) == 1
+    await env.check_counts()
+    late_info = int(dut.late_info.value.to_unsigned())
+    assert late_info == (2 << 48 | (wrap - 4)), f"LATE_INFO {late_info:x}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_sync_with_events_pending(dut):
     """With events queued the block is not drained: SYNC is ignored and every event still plays."""
     env = await new_env(dut)

@@ -32,6 +32,8 @@ ERR_WINDOW_GAP = 12
 ERR_SYNC_DONE = 13
 NUM_TONES = 32
 NUM_FLUX = 16
+TIME_MASK = (1 << 48) - 1
+CYCLE_SPAN = 1 << 46
 
 
 def field(value, low, width):
@@ -63,6 +65,7 @@ class TimelineEnv:
         self.backlog = [deque() for _ in range(NUM_LANES)]
         self.write_chance = 1.0
         self.cycle = None
+        self.wraps = 0
         self.presented = {}
         self.mismatches = []
         self.err_cycles = {}
@@ -109,9 +112,19 @@ class TimelineEnv:
     # One cycle
 
     async def step(self):
-        """Run one cycle, then wait for the next edge."""
+        """Run one cycle, then wait for the next edge.
+
+        The cycle is counted on past the wrap of the 48-bit timebase, so the
+        model sees times that only grow and events can be queued with times
+        above 2^48, which the queue entry keeps modulo 2^48.
+        """
         dut = self.dut
-        cycle = int(dut.timebase.value.to_unsigned()) >> 2
+        raw = int(dut.timebase.value.to_unsigned()) >> 2
+        if self.cycle is None:
+            self.wraps = 0
+        elif raw == 0 and self.cycle % CYCLE_SPAN == CYCLE_SPAN - 1:
+            self.wraps += 1
+        cycle = raw + self.wraps * CYCLE_SPAN
         if self.cycle is not None and cycle != self.cycle + 1:
             raise AssertionError(f"timebase jumped from cycle {self.cycle} to {cycle}")
         self.cycle = cycle
@@ -246,7 +259,7 @@ class TimelineEnv:
 
         def window(item):
             return (item.pos, item.len_m1, item.wstart, item.late, item.gap, item.first, item.mask, item.credit,
-                    item.time, item.shot, item.delay)
+                    item.time & TIME_MASK, item.shot, item.delay)
 
         return (
             {tone: pulse(item) for tone, item in inputs.tone_pulse.items()},
