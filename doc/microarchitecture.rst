@@ -530,9 +530,12 @@ next cycle's ``credits_free``.
 At QSHOT the markers go out like a step, dispatch stops until they are
 written, and issue then raises ``issue_at_shot`` until ``credits_free`` is
 at least ``record_reserve``, ``commit_pending`` is low and ``copy_busy`` is
-low. In the cycle it leaves, the cursor becomes the larger of itself and the
-timebase plus 192 (four times the rebase lead). The compare uses a copy of
-the timebase registered one cycle earlier plus 196, which is the same value.
+low. A ``record_reserve`` above 32 is taken as 32, the number of record
+credits. In the cycle it leaves, the cursor becomes the later of itself and
+the timebase plus 192 (four times the rebase lead). Later means a positive
+difference as a signed 48-bit number, so the boundary works across the wrap
+of the timebase. The compare uses a copy of the timebase registered one cycle
+earlier plus 196, which is the same value.
 The CURSOR_START and REBASE registers sit in issue, next to the cursor, so
 they change on the same edge, but they are reset by ``rst_n`` alone. ``issue_at_shot`` is the
 state register itself, so a commit that sees it high can rely on issue still
@@ -646,8 +649,11 @@ same cycle do not make room for it.
 At release the queue judges lateness. An event is late when it is released
 after ``C - 12`` or when its time is earlier than the time of the event
 released just before it on the same queue, whatever that event was (late
-events and markers included). An honoured SYNC clears that last time, because
-the new epoch may be lower. Shot markers are never late. A late pulse or
+events and markers included). Times are compared modulo 2^48, so we subtract
+the two 48-bit times and take the sign bit of the difference. The last time
+has a valid flag beside it, and the order check is skipped while the flag is
+clear. Either reset and an honoured SYNC clear the flag, because the new epoch
+may be lower. Shot markers are never late. A late pulse or
 phase update is counted at release, holds its arm slot until it leaves like
 any other event and then plays nothing. Events of a kind the lane does not
 play are dropped at release without a count: windows and markers on tone and
@@ -725,9 +731,11 @@ queue has left or leaves with it.
 The gap rule and the shot parity are decided where the queue releases an
 entry (``rqc_window_release``), because that is the one place that sees the
 windows in line order with their full queued times. Each readout tone keeps
-the first free sample, the largest ``T + N + 16`` of all its windows so far,
-as a 48-bit register, and a window whose time is below it gets its tone's gap
-bit. Either reset and an honoured SYNC clear it. Each feedline keeps one shot
+the first free sample, the latest ``T + N + 16`` of all its windows so far,
+as a 48-bit register with a valid flag, and a window whose time is earlier
+than it gets its tone's gap bit. Both compares take the sign of the 48-bit
+difference, as the queue's order check does. Either reset and an honoured SYNC
+clear the flag, and a tone whose flag is clear has no earlier window. Each feedline keeps one shot
 parity bit, flipped by every marker released, and a window takes the parity
 in force when it is released. The gap bits, the parity and the queued cycle
 travel with the window in its arm slot, which is 78 bits wide on the
