@@ -213,7 +213,7 @@ module rqc_gate_timeline_formal (
   wire [`RQC_ENTRY_W-1:0] fetch_entry = u_queue.fetch_entry;
   wire [`RQC_ENTRY_W-1:0] head_entry = u_queue.head_entry_reg;
   wire [`RQC_TIME_W-3:0] queue_now = u_queue.now_cycle_reg;
-  wire [`RQC_TIME_W-1:0] queue_last = u_queue.prev_time_reg;
+  wire [`RQC_TIME_W:0] queue_last = {u_queue.prev_valid_reg, u_queue.prev_time_reg};
   wire [63:0] count0 = {u_counters.g_lane[0].high_count_reg, u_counters.g_lane[0].low_count_reg};
   wire [63:0] count1 = {u_counters.g_lane[1].high_count_reg, u_counters.g_lane[1].low_count_reg};
 
@@ -224,7 +224,7 @@ module rqc_gate_timeline_formal (
   logic [`RQC_ENTRY_W-1:0] fetch_entry_reg;
   logic [`RQC_ENTRY_W-1:0] head_entry_reg;
   logic [`RQC_TIME_W-3:0] queue_now_reg;
-  logic [`RQC_TIME_W-1:0] queue_last_reg;
+  logic [`RQC_TIME_W:0] queue_last_reg;
   logic [SLOTS*TONE_SLOT_W-1:0] tone_slots_reg;
   logic [SLOTS*ACQ_SLOT_W-1:0] acq_slots_reg;
   logic [1023:0] tone_group_reg;

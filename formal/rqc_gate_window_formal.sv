@@ -25,7 +25,7 @@ module rqc_gate_window_formal (
   localparam int TIME_W = `RQC_TIME_W;
   localparam int CYCLE_W = `RQC_TIME_W - 2;
   localparam int DELAY_W = `RQC_WIN_CYCLES_W;
-  localparam int LIMITS_W = TONES * TIME_W + 1;
+  localparam int LIMITS_W = TONES * TIME_W + TONES + 1;
   localparam int FIELD_W = 2 + 12 + 10 + 1 + 1 + 8 + 1 + 1 + TIME_W + DELAY_W;
 
   // Units under proof
@@ -110,6 +110,7 @@ module rqc_gate_window_formal (
   // The clock-gate cell of this proof passes every edge, so a register whose
   // gate was shut must come out of that edge unchanged by itself.
   wire [LIMITS_W-1:0] limits = {
+    u_release.limit_valid_reg,
     u_release.limit_reg[7],
     u_release.limit_reg[6],
     u_release.limit_reg[5],

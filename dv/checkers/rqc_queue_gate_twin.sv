@@ -13,6 +13,7 @@ module rqc_queue_gate_twin (
     input logic [ 45:0] now_next,
     input logic [ 45:0] now_cycle_reg,
     input logic [ 47:0] prev_time_reg,
+    input logic         prev_valid_reg,
     input logic         fetch_valid_reg,
     input logic         head_valid_reg
 );
@@ -57,6 +58,8 @@ module rqc_queue_gate_twin (
       now_cycle_reg
   ) && $stable(
       prev_time_reg
+  ) && $stable(
+      prev_valid_reg
   ))
   else $error("queue storage changed behind a shut gate");
 
@@ -86,6 +89,7 @@ bind rqc_event_queue rqc_queue_gate_twin u_queue_gate_twin (
     .now_next       (now_next),
     .now_cycle_reg  (now_cycle_reg),
     .prev_time_reg  (prev_time_reg),
+    .prev_valid_reg (prev_valid_reg),
     .fetch_valid_reg(fetch_valid_reg),
     .head_valid_reg (head_valid_reg)
 );

@@ -41,7 +41,7 @@ module rqc_window_gate_twin #(
 endmodule
 
 bind rqc_window_release rqc_window_gate_twin #(
-    .STATE_W(8 * 48 + 1)
+    .STATE_W(8 * 48 + 9)
 ) u_window_gate_twin (
     .clk(clk),
     .core_rst_n(core_rst_n),
@@ -50,6 +50,7 @@ bind rqc_window_release rqc_window_gate_twin #(
     .en(limit_en),
     .gclk(limit_clk),
     .state({
+      limit_valid_reg,
       limit_reg[7],
       limit_reg[6],
       limit_reg[5],
