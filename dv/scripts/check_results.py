@@ -42,7 +42,6 @@ def check_folder(folder):
     """
     passed = 0
     failed = 0
-    known = 0
     problems = []
 
     exit_code, error = read_exit_code(folder)
@@ -50,19 +49,17 @@ def check_folder(folder):
         problems.append(error)
     elif exit_code == 124:
         problems.append("time-out")
-
-    exit_problem = None
-    if exit_code not in (None, 0, 124):
-        exit_problem = f"simulator exited with {exit_code} (see sim.log)"
+    elif exit_code != 0:
+        problems.append(f"simulator exited with {exit_code} (see sim.log)")
 
     results = folder / "results.xml"
     if not results.is_file():
-        problems += [text for text in (exit_problem, "no results.xml") if text]
+        problems.append("no results.xml")
         return passed, failed, problems
     try:
         root = ElementTree.parse(results).getroot()
     except ElementTree.ParseError as parse_error:
-        problems += [text for text in (exit_problem, f"results.xml does not parse: {parse_error}") if text]
+        problems.append(f"results.xml does not parse: {parse_error}")
         return passed, failed, problems
 
     for case in root.iter("testcase"):
@@ -70,7 +67,6 @@ def check_folder(folder):
         if case.find("failure") is not None or case.find("error") is not None:
             if name in KNOWN:
                 KNOWN_SEEN.append(name)
-                known += 1
                 print(f"  KNOWN FAIL {name} ({KNOWN[name]})")
                 continue
             failed += 1
@@ -81,15 +77,8 @@ def check_folder(folder):
         else:
             passed += 1
 
-    if passed + failed + known == 0:
+    if passed + failed == 0:
         problems.append("no test ran")
-
-    # A failed assertion makes the exit code fail the whole run. Where every
-    # case of the run is a known failure, the assertion is charged to them.
-    if exit_problem and known and passed == 0 and failed == 0:
-        print(f"  {exit_problem}, charged to the known failures")
-    elif exit_problem:
-        problems.append(exit_problem)
     return passed, failed, problems
 
 
