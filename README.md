@@ -415,20 +415,9 @@ reason.
   bus, with no bound in the specification. The statistics tests with
   leakage pause their record pops during a TAKE and read in 64-byte pieces
   to keep credits free.
-- Times are compared as plain unsigned numbers, not modulo 2^48, in the
-  late rule, the order rule, the window gap and the shot boundary's rebase.
-  Across the timebase wrap (2^48 samples after `rst_n`, or at once after a
-  SYNC to a high EPOCH) the first event after the wrap is muted as late,
-  every later window of a tone is muted by the gap, a boundary can leave the
-  cursor behind the timebase, and an event timed before the one released
-  ahead of it is not reported. The five cases of `make test-top_time` fail
-  for this and are listed in `dv/tests/known_failures.txt`. The issue
-  checker's cursor property compares the same way and fails in
-  `pulses_across_the_wrap`, `windows_across_the_wrap` and
-  `gap_across_the_wrap`. Because the simulator then exits with an error
-  for the whole run, the results check charges a failed exit to the known
-  failures when every case of the run is one, so an assertion in one of
-  these runs is not reported apart from its case.
-- A RECORD_CFG above 32 holds every shot boundary for ever, where it should
-  act as 32. Both cases of `make test-top_time_reserve` (33 and 63) fail for
-  this and are listed in `dv/tests/known_failures.txt`.
+- Times are ordered modulo 2^48, as the specification says, so two times
+  more than 2^47 samples apart (about 27 hours) order the wrong way round.
+  A queue's last released time and a readout tone's window limit that have
+  not changed for that long, with no reset or SYNC between, make the next
+  event of that queue late by the order rule or the next window of that
+  tone muted by the gap. No test runs that long.
