@@ -6,8 +6,9 @@ usage: eq_job.py TOP REFERENCE BUDGET LIBERTY..
 The clocks are clk and every bit of lane_clk that the reference declares.
 Units behind the power manager get their gated lane clocks on lane_clk ports,
 and eqcheck only takes several clocks with the control rule off, so glitches
-on clocks and resets go unchecked for units with more than one. The readout
-has lane clocks only.
+on clocks and resets go unchecked for units with more than one. These are
+tone synthesis, flux and readout, whose clk also drives a clock gate of the
+unit's own.
 """
 
 import re
