@@ -290,6 +290,15 @@ reason.
   (`tone_pulse_flat` to `std_addr_reg`), a path whose RTL has not changed
   since release 1.1, which met by 5.9 ps. Routing, hold, the fast corner
   and the equivalence check pass.
+- The routed netlists of readout, tone synthesis and flux are proved equal
+  to their RTL with the equivalence check's rule on clock and reset glitches
+  off, because each has lane clock ports beside `clk` and the check takes
+  several clocks only with that rule off. So a glitch on the clock gate that
+  each drives from `clk` (in readout, the gate of the active frequency copy),
+  on its enable or on the reset in front of it is not looked for. A check of
+  the readout layout with its lane clock tied to `clk` and the rule on did
+  not finish in 46 minutes, and a structural check of the path from `clk` to
+  those registers was not written.
 - The unit layouts balance the clock tree to the clock gates' pins, which
   puts every register of a unit a few hundred picoseconds behind its ports,
   and hold repair then pads the paths from the ports (about 16,700 buffers in
