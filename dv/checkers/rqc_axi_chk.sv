@@ -70,15 +70,23 @@ module rqc_axi_chk #(
   end
 
   // Reset
-  // The ready and valid outputs are gated by rst_n itself, so they are low
-  // in every reset cycle, the first one included. The procedural checks
-  // sample on the falling edge, where testbench drives made after the rising
-  // edge have settled.
-  always @(negedge clk) begin
-    if (!rst_n) begin
-      assert (!awready && !wready && !arready && !bvalid && !rvalid && !irq)
-      else $error("AXI handshake or irq active while rst_n is low");
+  // The procedural checks read the values that the rising edge samples, as
+  // the concurrent assertions do, so a master may change its outputs anywhere
+  // between two rising edges. The ready and valid outputs are gated by rst_n
+  // itself, so they are low at every edge that samples it low, and irq is low
+  // from the cycle after.
+  logic reset_before;
+
+  always @(posedge clk) begin
+    if (!$sampled(rst_n)) begin
+      assert (!$sampled(awready || wready || arready || bvalid || rvalid))
+      else $error("AXI handshake active while rst_n is low");
     end
+    if (reset_before) begin
+      assert (!$sampled(irq))
+      else $error("irq high in the cycle after an edge that sampled rst_n low");
+    end
+    reset_before <= !$sampled(rst_n);
   end
 
   a_core_reset_follows :
@@ -148,8 +156,12 @@ module rqc_axi_chk #(
   int w_count;
   int w_done;
 
-  always @(negedge clk) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    automatic logic [ID_W-1:0] r_id = $sampled(rid);
+    automatic logic [ID_W-1:0] b_id = $sampled(bid);
+    automatic logic r_last = $sampled(rlast);
+
+    if (!$sampled(rst_n)) begin
       ar_queue.delete();
       b_ids.delete();
       aw_lens.delete();
@@ -158,16 +170,16 @@ module rqc_axi_chk #(
       w_count = 0;
       w_done  = 0;
     end else if (seen_reset) begin
-      if (rvalid && rready) begin
+      if ($sampled(rvalid && rready)) begin
         assert (ar_queue.size() > 0)
         else $error("R beat with no outstanding read burst");
         if (ar_queue.size() > 0) begin
-          assert (rid == ar_queue[0][ID_W+7:8])
-          else $error("R beat id %0d, expected %0d", rid, ar_queue[0][ID_W+7:8]);
-          assert (rlast == (r_count == ar_queue[0][7:0]))
+          assert (r_id == ar_queue[0][ID_W+7:8])
+          else $error("R beat id %0d, expected %0d", r_id, ar_queue[0][ID_W+7:8]);
+          assert (r_last == (r_count == ar_queue[0][7:0]))
           else
             $error(
-                "RLAST %0d on beat %0d of a %0d-beat burst", rlast, r_count, ar_queue[0][7:0] + 1
+                "RLAST %0d on beat %0d of a %0d-beat burst", r_last, r_count, ar_queue[0][7:0] + 1
             );
           if (r_count == ar_queue[0][7:0]) begin
             void'(ar_queue.pop_front());
@@ -177,30 +189,30 @@ module rqc_axi_chk #(
           end
         end
       end
-      if (bvalid && bready) begin
+      if ($sampled(bvalid && bready)) begin
         assert (w_done > 0)
         else $error("B response before all W beats of its burst were accepted");
-        assert (b_ids.size() > 0 && bid == b_ids[0])
-        else $error("B id %0d out of order", bid);
+        assert (b_ids.size() > 0 && b_id == b_ids[0])
+        else $error("B id %0d out of order", b_id);
         if (b_ids.size() > 0) begin
           void'(b_ids.pop_front());
         end
         w_done = w_done - 1;
       end
-      if (wvalid && wready) begin
-        if (wlast) begin
+      if ($sampled(wvalid && wready)) begin
+        if ($sampled(wlast)) begin
           w_lens.push_back(w_count[7:0]);
           w_count = 0;
         end else begin
           w_count = w_count + 1;
         end
       end
-      if (arvalid && arready) begin
-        ar_queue.push_back({arid, arlen});
+      if ($sampled(arvalid && arready)) begin
+        ar_queue.push_back($sampled({arid, arlen}));
       end
-      if (awvalid && awready) begin
-        b_ids.push_back(awid);
-        aw_lens.push_back(awlen);
+      if ($sampled(awvalid && awready)) begin
+        b_ids.push_back($sampled(awid));
+        aw_lens.push_back($sampled(awlen));
       end
       while (aw_lens.size() > 0 && w_lens.size() > 0) begin
         assert (aw_lens[0] == w_lens[0])
@@ -264,7 +276,11 @@ module rqc_axi_chk #(
 
   // Access rules
   a_lmem_drained :
-  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) lmem_req |-> $past(drained))
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) $past(
+      rst_n
+  ) && lmem_req |-> $past(
+      drained
+  ))
   else $error("lane memory request sent while the block was not drained");
 
   a_prog_write_stopped :
