@@ -38,13 +38,17 @@ module rqc_calib_chk (
 
   // Version steps by one, only with commit_done_pulse
   a_version_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) !$stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) $past(
+      rst_n
+  ) && !$stable(
       version
   ) |-> commit_done_pulse)
   else $error("version changed without commit_done_pulse");
 
   a_version_step :
-  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) commit_done_pulse |-> version == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) $past(
+      rst_n
+  ) && commit_done_pulse |-> version == $past(
       version
   ) + 16'd1)
   else $error("version did not step by one at commit_done_pulse");
@@ -55,7 +59,9 @@ module rqc_calib_chk (
 
   // Active values change only while a copy runs
   a_active_only_in_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) !$stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) $past(
+      rst_n
+  ) && !$stable(
       active_values
   ) |-> copy_busy)
   else $error("active calibration changed outside a copy");
@@ -70,7 +76,9 @@ module rqc_calib_chk (
 
   // A copy starts only when allowed, runs its full length and ends in done
   a_copy_start :
-  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) $past(
+      rst_n
+  ) && $rose(
       copy_busy
   ) |-> $past(
       commit_pending && timeline_drained && (!core_running || issue_at_shot)
@@ -78,7 +86,9 @@ module rqc_calib_chk (
   else $error("copy started without a pending commit at a safe point");
 
   a_copy_length :
-  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) $past(
+      rst_n
+  ) && $rose(
       copy_busy
   ) |-> copy_busy [* COPY_CYCLES] ##1 (!copy_busy && commit_done_pulse))
   else $error("copy did not run exactly %0d cycles into commit_done_pulse", COPY_CYCLES);

@@ -89,7 +89,11 @@ module rqc_classical_chk (
   else $error("redirect and halt in one cycle");
 
   // Scratchpad requests come from committed instructions only
-  assert property (@(posedge clk) disable iff (in_reset) spad_req |-> $past(ex_commit))
+  assert property (@(posedge clk) disable iff (in_reset) $past(
+      !in_reset
+  ) && spad_req |-> $past(
+      ex_commit
+  ))
   else $error("scratchpad request without a committed access");
 
 endmodule

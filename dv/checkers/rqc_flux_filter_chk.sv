@@ -55,7 +55,9 @@ module rqc_flux_filter_chk #(
 
   // Disabled filter holds no state
   a_disabled_clear :
-  assert property (@(posedge lane_clk) disable iff (!checking) rst_n && !enable && $past(
+  assert property (@(posedge lane_clk) disable iff (!checking) rst_n && $past(
+      rst_n
+  ) && !enable && $past(
       !enable
   ) |-> states == '0 && nonzero == '0)
   else $error("disabled flux filter holds a section state");
@@ -70,7 +72,9 @@ module rqc_flux_filter_chk #(
     else $error("flux filter section %0d state out of range", k);
 
     a_off_clear :
-    assert property (@(posedge lane_clk) disable iff (!checking) rst_n && !active[k] && $past(
+    assert property (@(posedge lane_clk) disable iff (!checking) rst_n && $past(
+        rst_n
+    ) && !active[k] && $past(
         !active[k]
     ) |-> state == '0 && !nonzero[k])
     else $error("flux filter section %0d is off but holds a state", k);

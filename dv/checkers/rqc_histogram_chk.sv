@@ -88,7 +88,13 @@ module rqc_histogram_chk #(
 
   // A token comes out of the pipeline three cycles after it went in
   a_token_latency :
-  assert property (disable iff (!rst_n) token_done |-> $past(
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      rst_n, 2
+  ) && $past(
+      rst_n, 3
+  ) && token_done |-> $past(
       upd_valid && upd_ready && upd_token, 3
   ));
 

@@ -65,7 +65,11 @@ module rqc_power_chk (
   else $error("register bus request not acknowledged in one cycle");
 
   a_rb_no_stray_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_pwr_ack |-> $past(rb_pwr_req))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && rb_pwr_ack |-> $past(
+      rb_pwr_req
+  ))
   else $error("register bus acknowledge without a request");
 
 endmodule

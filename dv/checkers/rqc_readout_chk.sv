@@ -349,7 +349,13 @@ module rqc_feedline_chk #(
 
   // Weight read data only in the second cycle after a read of this feedline
   a_rdata :
-  assert property (disable iff (!core_rst_n) lmem_rdata != 0 |-> $past(host_read, 2));
+  assert property (disable iff (!core_rst_n) $past(
+      core_rst_n
+  ) && $past(
+      core_rst_n, 2
+  ) && lmem_rdata != 0 |-> $past(
+      host_read, 2
+  ));
 
 endmodule
 

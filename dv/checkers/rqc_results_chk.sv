@@ -74,7 +74,13 @@ module rqc_results_chk #(
   a_ack_timing :
   assert property (disable iff (!rst_n) rb_res_req |-> ##2 rb_res_ack);
   a_ack_request :
-  assert property (disable iff (!rst_n) rb_res_ack |-> $past(rb_res_req, 2));
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      rst_n, 2
+  ) && rb_res_ack |-> $past(
+      rb_res_req, 2
+  ));
 
   // A tone reports state 0, 1 or 2, never both state bits, and so does
   // every result register

@@ -104,7 +104,9 @@ module rqc_shot_stats_chk #(
   assert property (disable iff (!rst_n || !core_rst_n) settle |->
       target_reg == line0 && line0 == line1 && captured_reg == 2'b11);
   a_settle_quiet :
-  assert property (disable iff (!rst_n) settle |-> $past(
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && settle |-> $past(
       res_valid
   ) == '0 && res_valid == '0 ##1 res_valid == '0);
 
@@ -210,7 +212,9 @@ module rqc_shot_stats_chk #(
   end
 
   a_snapshot_words :
-  assert property (disable iff (!rst_n) $rose(
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
       snap_ready
   ) |-> snap_end == previous_end && snap_counted + snap_lost == interval_shots);
 

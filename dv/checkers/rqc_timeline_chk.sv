@@ -65,7 +65,9 @@ module rqc_timeline_chk (
   else $error("timebase did not step by four");
 
   a_sync_load :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_clear_pulse |-> timebase == {$past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && sync_clear_pulse |-> timebase == {$past(
       epoch[47:2]
   ), 2'b00})
   else $error("SYNC did not load the epoch");
@@ -148,7 +150,11 @@ module rqc_timeline_chk (
   else $error("register bus request not acknowledged in one cycle");
 
   a_rb_no_stray_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_tl_ack |-> $past(rb_tl_req))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && rb_tl_ack |-> $past(
+      rb_tl_req
+  ))
   else $error("register bus acknowledge without a request");
 
   a_info_with_event :

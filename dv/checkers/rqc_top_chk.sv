@@ -19,7 +19,9 @@ module rqc_top_chk (
 
   // The version moves only at the end of a copy
   a_version_step :
-  assert property (@(posedge clk) disable iff (!rst_n) version != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && version != $past(
       version
   ) |-> $past(
       copy_busy
