@@ -1038,6 +1038,31 @@ Top level
      - ``top_reset: core_reset_under_traffic``
    * - Control and status registers kept through a core reset
      - ``top_reset: core_reset_keeps_registers``
+   * - A master that changes its outputs just after the falling edge: a
+       4-beat opcode table write with the W beats offered back to back, read
+       back
+     - ``top_edges: optable_write_back_to_back``
+   * - The same master with eight single-beat register reads offered back to back,
+       RREADY low at first: RID order and the written values
+     - ``top_edges: register_reads_in_flight``
+   * - The same master with 4-beat scratchpad reads and RREADY low in some
+       cycles: RID, RLAST and data
+     - ``top_edges: burst_reads_with_rready_low``
+   * - The same master with single-beat register writes of different IDs and
+       BREADY low in some cycles: B order and the values written
+     - ``top_edges: register_writes_with_bready_low``
+   * - The same master with a burst whose first W beat is taken before its AW
+     - ``top_edges: write_data_before_address``
+   * - ``rst_n`` for one edge after a commit that set VERSION to 1: reset
+       values, zero calibration and VERSION, kept memories, an access in the
+       first cycle and a second program
+     - ``top_edges: reset_one_edge_after_commit``
+   * - ``rst_n`` for one edge with a program running, the same checks and
+       zero outputs after it
+     - ``top_edges: reset_one_edge_mid_traffic``
+   * - ``CORE_RESET`` for one cycle with a program running: calibration and
+       VERSION kept, a second program against the model
+     - ``top_edges_core: core_reset_one_edge_mid_traffic``
    * - STOP while a fetch waits, with a pulse queued and a window open: what
        was handed to issue plays, the rest is discarded, masks and registers
        are kept for the next RUN
