@@ -250,12 +250,6 @@ Longer runs stay outside CI:
 Each line is a limit, a missed target or a run not completed, with its
 reason.
 
-- The test of a core reset one cycle long (`make test-top_edges_core`)
-  stops on the simulator at the issue checker's "cursor decreased"
-  assertion, which compares the cursor with its value before the core
-  reset. Its own checks of the block pass, and under Verilator
-  (`make test-verilator-top_edges_core`) no assertion fires. That checker still needs the condition, which every other
-  checker has, that the edge before was out of reset.
 - The gate-level runs check function only: the cell models run without
   their timing checks, and the reduced netlists of `make gate-sim-reduced`
   and `make gate-sim-bell` leave out most tones, 15 flux channels and 28
