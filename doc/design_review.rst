@@ -756,3 +756,56 @@ statistics. The plan was reviewed against the requirements and the release
      - ``readout_three_state``: tie_lines; ``top_latency_states``:
        state_sets_at_deadline (``W + 20`` plays and ``W + 19`` is unresolved
        on three-state tones)
+
+Review of the built block
+-------------------------
+
+A later review worked cases through the built block and its checkers
+against the specification, and found three faults of the RTL and two of
+the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SYNC to EPOCH ``2^48 - 672`` and twelve pulses 100 samples apart: the
+       first pulse after the timebase wraps is muted as late, and after the
+       wrap every window of a tone is muted by the gap, because times were
+       compared as plain unsigned numbers.
+     - High
+     - Every order between two times is the sign of their 48-bit difference.
+       The queue's last released time and each tone's window limit carry a
+       valid flag that reset and SYNC clear.
+     - ``top_time``: pulses_across_the_wrap, windows_across_the_wrap,
+       rebase_across_the_wrap, gap_across_the_wrap, order_across_the_wrap;
+       the queue proof with the wrap reachable
+   * - Window A on tones 1 to 3 and window B two samples later on tones 0
+       and 3: B waits in the arm stage behind A, leaves a cycle late and
+       runs on tone 0 one cycle behind its queued samples, with a shifted
+       time in its record.
+     - High
+     - A window that leaves the arm stage after ``C - 10`` is late on every
+       tone unless the gap mutes it on all of them, and is counted and
+       reported as a late event.
+     - ``top_held``: held_window_is_late, held_window_gap_muted_everywhere,
+       window_held_two_cycles; ``timeline``: test_held_windows_are_late
+   * - RECORD_CFG = 40 with all 32 credits free: issue never leaves the shot
+       boundary, and the block hangs until a core reset.
+     - High
+     - A reserve above 32 acts as 32.
+     - ``top_time_reserve``: record_reserve_33, record_reserve_63
+   * - A host that changes its outputs after the falling edge: the AXI
+       checker pairs VALID with the next cycle's READY and stops legal runs.
+     - Medium
+     - The checker counts handshakes with the values the rising edge samples.
+     - ``top_edges``: the five AXI cases
+   * - ``rst_n`` low for one edge after a commit: checks that compare with
+       the edge before fire at the next edge.
+     - Medium
+     - Every check that looks back across an edge also needs that edge to
+       have been out of reset.
+     - ``top_edges``: the two one-edge ``rst_n`` cases; ``top_edges_core``

@@ -66,8 +66,8 @@ specification. Its known limits are listed under Known issues, and none of
 them is a data fault or a hang that a program keeping the specification's
 rules can meet.
 
-Since release 1.1 the main line holds two more pieces of work, which are not
-a release yet:
+Since release 1.1 the main line holds three more pieces of work, which are
+not a release yet:
 
 - The paths between units that missed the clock in the full-size synthesis
   of release 1.1 now start at a register in their receiver. The timeline
@@ -88,6 +88,14 @@ a release yet:
   feature is specified, built into every unit it touches and tested at unit
   and top level. Its closure on a frozen RTL (full-size synthesis, the
   gate-level runs and the full long runs) has not been done.
+- Mends of faults found in review. Every order between two times is now
+  taken modulo 2^48, so events and windows across the timebase wrap play as
+  queued. A window held in the arm stage past its entry cycle no longer runs
+  late on its other tones but is late as a whole, and a RECORD_CFG reserve
+  above 32 acts as 32 instead of holding every shot boundary. The bound
+  checkers count AXI handshakes with the values the rising edge samples and
+  no longer compare across a reset one edge long. The specification settles
+  twelve points it left false or open.
 
 ## Features
 
