@@ -192,7 +192,7 @@ values, together with the reference model's own tests, and closes with
 test, and `make test-verilator-NAME` or `make test SIM=verilator` runs the
 same testbench under Verilator. `make elab` elaborates each top in `ELAB_TOPS`
 with chip rules and fails on any latch outside the clock gate, combinational
-loop, or undriven or multiply driven net. `make coverage` runs the 51 tests
+loop, or undriven or multiply driven net. `make coverage` runs the 55 tests
 that start from a random state again under Verilator and fails below 90% of lines or branches or when a cover
 point of the test plan is not hit. Tests with the same top, sources and
 parameters share one Verilator model. `make formal` runs the proofs in
