@@ -201,13 +201,15 @@ decided. `make mutants` applies each one-line fault of
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the one test case
 named in its row; it fails if a fault survives without a written reason.
 
-On b58ec7e, whose RTL is the current one, `bash .ci/run` on a clean clone
-with an empty HOME passed (508 test cases passed and 0 failed) in 27.3
-minutes on all eight cores (155 CPU-minutes), beside a long random run for
-its first eight minutes. It has not been timed on two cores since release
-1.1, where 126 CPU-minutes took 64.1 minutes, so about 80 minutes are
-expected there. CI must
-take under 30 minutes on eight cores and under 90 on two.
+On 16b777c, whose RTL and tests are the current ones, `bash .ci/run` on a
+clean clone with an empty HOME passed (547 test cases passed and 0 failed,
+coverage 99.6% of lines and 99.8% of branches with 89 of 89 cover points,
+all 45 formal tasks proved, 46 of 49 mutants killed with M17 waived and M28
+and M33 proved equivalent) in 34.5 minutes on all eight cores (222
+CPU-minutes), with nothing else running. It has not been timed on two
+cores since release 1.1, where 126 CPU-minutes took 64.1 minutes, so about
+115 minutes are expected there. CI must take under 30 minutes on eight
+cores and under 90 on two, and both are now missed (see Known issues).
 
 Longer runs stay outside CI:
 
@@ -258,6 +260,11 @@ Longer runs stay outside CI:
 Each line is a limit, a missed target or a run not completed, with its
 reason.
 
+- CI takes 34.5 minutes on eight cores and is expected to take about 115
+  on two, over the 30 and 90 minutes it must keep to. The CPU time grew
+  from 155 to 222 minutes with the top-level tests of the review's cases,
+  each of which runs on the simulator and again under Verilator for
+  coverage. Where the time goes has not been measured per test.
 - The gate-level runs check function only: the cell models run without
   their timing checks, and the reduced netlists of `make gate-sim-reduced`
   and `make gate-sim-bell` leave out most tones, 15 flux channels and 28
