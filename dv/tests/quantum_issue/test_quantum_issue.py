@@ -15,12 +15,10 @@ from issue_env import REBASE_SAMPLES, IssueEnv, compare_rebase, compare_steps, m
 from rqc_model import asm
 from rqc_model.asm import OpEntry
 from rqc_model.isa import KIND_ADVANCE, KIND_HALT, KIND_MASK, KIND_OP, KIND_SHOT
-from rqc_model.issue import EV_WINDOW, QueueEvent
+from rqc_model.issue import EV_WINDOW, TIME_MASK, QueueEvent, earlier
 
 # Simulated-time watchdog per test, well above the longest passing run
 WATCHDOG_US = 100
-
-TIME_MASK = (1 << 48) - 1
 
 X90 = 0x01
 Z90 = 0x02
@@ -528,11 +526,6 @@ async def core_reset_under_traffic(dut):
 async def block_reset_under_traffic(dut):
     """The same with rst_n."""
     await reset_under_traffic(dut, "rst_n")
-
-
-def earlier(time_a, time_b):
-    """Modular order of two 48-bit times: a is earlier when a - b is negative as a signed 48-bit number."""
-    return ((time_a - time_b) & TIME_MASK) >= 1 << 47
 
 
 def marker_times(env):

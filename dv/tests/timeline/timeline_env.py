@@ -15,6 +15,7 @@ from rqc_model.issue import (
     LANE_FLUX0,
     NUM_LANES,
     NUM_QUBITS,
+    TIME_MASK,
     QueueEvent,
     lane_kind,
 )
@@ -32,7 +33,6 @@ ERR_WINDOW_GAP = 12
 ERR_SYNC_DONE = 13
 NUM_TONES = 32
 NUM_FLUX = 16
-TIME_MASK = (1 << 48) - 1
 CYCLE_SPAN = 1 << 46
 
 
