@@ -22,6 +22,9 @@
 
 // Time
 `define RQC_TIME_W            48
+// A remembered time is forgotten once the timebase's bits from this one up
+// run two or more ahead of its own
+`define RQC_FORGET_LSB        32
 `define RQC_SEQ_W             8
 `define RQC_VERSION_W         16
 

@@ -9,6 +9,7 @@
 // At release we judge lateness and hand on how long it waits before leaving.
 // The RAM, the head payload, the last released time and our copy of the time
 // sit on a clock that is gated while the queue is empty and takes no write.
+// A last released time that the timebase has left far behind is forgotten.
 module rqc_event_queue #(
     parameter DEPTH = `RQC_QUEUE_DEPTH
 ) (
@@ -21,6 +22,7 @@ module rqc_event_queue #(
     output wire                    s_ready,
     output wire                    s_spare,
     input  wire [ `RQC_TIME_W-3:0] now_next,
+    input  wire [`RQC_TIME_W-`RQC_FORGET_LSB-1:0] now_high,
     input  wire                    arm_room,
     output wire                    rel_valid,
     output wire [`RQC_ENTRY_W-1:0] rel_entry,
@@ -36,6 +38,8 @@ module rqc_event_queue #(
   localparam LOW_W = CYCLE_W / 2;
   localparam HIGH_W = CYCLE_W - LOW_W;
   localparam TIME_LSB = `RQC_PAYLOAD_W;
+  localparam HIGH_LSB = `RQC_FORGET_LSB;
+  localparam AGE_W = `RQC_TIME_W - HIGH_LSB;
 
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH;
   localparam [COUNT_W-1:0] SPARE_LIMIT = DEPTH - 1;
@@ -81,13 +85,24 @@ module rqc_event_queue #(
   wire [COUNT_W-1:0] occupancy_next = occupancy_reg + {{PTR_W{1'b0}}, s_valid} -
                                       {{PTR_W{1'b0}}, release_head};
 
+  // Forgetting the last released time
+  // Once the timebase's upper 16 bits run two or more ahead of the time's,
+  // modulo 2^16, the timebase has passed it by more than 2^32 samples, so no
+  // event on time can be earlier than it. We clear its valid flag then, long
+  // before the two lie 2^47 apart and their order would turn round. The
+  // compare takes the registered timebase, whose upper bits change once in
+  // 2^30 cycles.
+  wire [AGE_W-1:0] prev_age = now_high - prev_time_reg[`RQC_TIME_W-1:HIGH_LSB];
+  wire prev_forget = prev_valid_reg & ~prev_age[AGE_W-1] & (|prev_age[AGE_W-2:1]);
+
   // Storage clock
   // The RAM, the head payload and the time copy change only while the queue
   // holds or takes an entry. The last released time also changes at a SYNC,
-  // which finds the queue empty, so the SYNC pulse opens the gate too. The
-  // gate also opens in reset, like every other gate.
+  // which finds the queue empty, and its valid flag when it is forgotten, so
+  // both open the gate too. The gate also opens in reset, like every other
+  // gate.
   wire storage_busy = s_valid | (occupancy_reg != {COUNT_W{1'b0}});
-  wire storage_en = storage_busy | sync_clear | ~core_rst_n;
+  wire storage_en = storage_busy | sync_clear | prev_forget | ~core_rst_n;
   wire storage_clk;
 
   rqc_clock_gate u_storage_gate (
@@ -208,6 +223,8 @@ module rqc_event_queue #(
       prev_valid_reg <= 1'b1;
     end else if (sync_clear) begin
       prev_time_reg  <= {`RQC_TIME_W{1'b0}};
+      prev_valid_reg <= 1'b0;
+    end else if (prev_forget) begin
       prev_valid_reg <= 1'b0;
     end
   end

@@ -118,6 +118,8 @@ module rqc_timeline #(
   );
 
   wire [CYCLE_W-1:0] now_cycle = timebase[`RQC_TIME_W-1:2];
+  // Upper bits of the registered timebase, for forgetting remembered times
+  wire [`RQC_TIME_W-`RQC_FORGET_LSB-1:0] now_high = timebase[`RQC_TIME_W-1:`RQC_FORGET_LSB];
 
   // Per-lane results
   wire [LANES-1:0] queue_idle;
@@ -167,6 +169,7 @@ module rqc_timeline #(
           .s_ready   (s_q_ready[n]),
           .s_spare   (s_q_spare[n]),
           .now_next  (now_next),
+          .now_high  (now_high),
           .arm_room  (arm_room),
           .rel_valid (rel_valid),
           .rel_entry (rel_entry),
@@ -199,6 +202,7 @@ module rqc_timeline #(
             .core_rst_n(core_clear_n),
             .test_mode (test_mode),
             .sync_clear(sync_clear_pulse),
+            .now_high  (now_high),
             .rel_valid (rel_valid),
             .rel_type  (rel_entry[`RQC_EV_TYPE]),
             .rel_tones (rel_entry[`RQC_EV_TONES]),

@@ -5,12 +5,14 @@
 // The queue releases in line order, so this is where we judge each window
 // against the queued times and lengths of every earlier window of its tones
 // and where a shot marker flips the feedline's shot parity. Both go into the
-// arm-stage copy of the window together with its queued cycle.
+// arm-stage copy of the window together with its queued cycle. A tone's limit
+// that the timebase has left far behind is forgotten.
 module rqc_window_release (
     input  wire                             clk,
     input  wire                             core_rst_n,
     input  wire                             test_mode,
     input  wire                             sync_clear,
+    input  wire [`RQC_TIME_W-`RQC_FORGET_LSB-1:0] now_high,
     input  wire                             rel_valid,
     input  wire [                      1:0] rel_type,
     input  wire [        `RQC_RO_TONES-1:0] rel_tones,
@@ -23,6 +25,8 @@ module rqc_window_release (
   localparam TIME_W = `RQC_TIME_W;
   localparam [11:0] LEN_MIN = `RQC_WIN_LEN_MIN;
   localparam [TIME_W-1:0] GAP = `RQC_WINDOW_GAP;
+  localparam HIGH_LSB = `RQC_FORGET_LSB;
+  localparam AGE_W = TIME_W - HIGH_LSB;
 
   wire [11:0] rel_len = rel_window[`RQC_EV_WIN_LEN];
   wire is_window = rel_valid && rel_type == `RQC_EV_WINDOW;
@@ -36,9 +40,10 @@ module rqc_window_release (
   wire [11:0] length_m1 = rel_len < LEN_MIN ? LEN_MIN : rel_len;
   wire [TIME_W-1:0] window_limit = rel_time + {{(TIME_W - 12) {1'b0}}, length_m1} + GAP + 1'b1;
 
-  // The limits and the parity change only on a release or a reset, so they
-  // run on a gated clock.
-  wire limit_en = rel_valid || !core_rst_n || sync_clear;
+  // The limits and the parity change only on a release, a reset, a SYNC or
+  // when a limit is forgotten, so they run on a gated clock.
+  reg [TONES-1:0] forget;
+  wire limit_en = rel_valid || !core_rst_n || sync_clear || (forget != {TONES{1'b0}});
   wire limit_clk;
 
   rqc_clock_gate u_limit_gate (
@@ -52,7 +57,20 @@ module rqc_window_release (
   reg [TONES-1:0] limit_valid_reg;
   reg [TONES-1:0] gap;
   reg [TONES-1:0] raise;
+  reg [AGE_W-1:0] age;
   integer t;
+
+  // Once the timebase's upper 16 bits run two or more ahead of a limit's,
+  // modulo 2^16, the timebase has passed the limit by more than 2^32 samples,
+  // so no window on time can start before it. We clear the tone's valid flag
+  // then, long before the two lie 2^47 apart and their order would turn
+  // round. The compare takes the registered timebase.
+  always @(*) begin
+    for (t = 0; t < TONES; t = t + 1) begin
+      age = now_high - limit_reg[t][TIME_W-1:HIGH_LSB];
+      forget[t] = limit_valid_reg[t] && !age[AGE_W-1] && (|age[AGE_W-2:1]);
+    end
+  end
 
   always @(*) begin
     for (t = 0; t < TONES; t = t + 1) begin
@@ -70,6 +88,8 @@ module rqc_window_release (
       end else if (raise[t]) begin
         limit_reg[t] <= window_limit;
         limit_valid_reg[t] <= 1'b1;
+      end else if (forget[t]) begin
+        limit_valid_reg[t] <= 1'b0;
       end
     end
   end
