@@ -36,6 +36,19 @@ last reset cycle) and counts from there. SYNC can load it (see SYNC below).
 Times are compared modulo 2^48. A time ``a`` is earlier than a time ``b`` when
 ``a - b``, taken as a signed 48-bit number, is negative.
 
+The block remembers three times between events: each queue's last released
+time, each readout tone's window limit and the cursor of quantum issue. So
+that an idle lane, tone or program never turns their order round, a
+remembered time that the timebase has left far behind stops counting. It is
+left far behind in a cycle in which bits 47:32 of the timebase, taken modulo
+2^16, run 2 to 2^15 - 1 ahead of its own bits 47:32. That first happens
+between 2^32 and 2^33 samples (3 to 6 seconds) after the timebase passed it.
+From the next cycle on, the queue has no earlier event and the tone no
+earlier window, as after a SYNC, and a cursor that far behind is behind the
+timebase at every shot boundary, however long it has stayed there. So these
+orders come out as in absolute time for any length of idle, as long as no
+event lies 2^47 samples or more from the timebase.
+
 Reset domains
 ~~~~~~~~~~~~~
 
@@ -959,7 +972,8 @@ its line finds no room in time and is late. A program must keep such events
 apart, for example by placing them at least three cycles (12 samples) after a
 full group. An event is late when it is released after cycle ``C - 12``,
 or when its time is earlier than the time of the event released before it on
-the same queue, and a window is late when it leaves the arm stage after
+the same queue (unless the queue has forgotten that time, see Clock, reset and
+time), and a window is late when it leaves the arm stage after
 ``C - 10`` and the gap does not mute it on every tone. A late pulse or phase
 update is muted and never emitted. A late window never runs: it takes no samples and still produces a result
 flagged late, at the cycle given under Readout, and its result and record
@@ -1256,9 +1270,11 @@ earlier window on that tone, in queue order, with time ``T'`` and length
 ``N'``. Every earlier window counts, whether it ran, was muted by the gap or
 was late, so whether a window is muted by the gap depends only on the queued
 times and lengths, never on lateness. Either reset and an honoured SYNC clear
-the earlier windows. For example, after a 4,096-sample window at ``T``, a
-32-sample window at ``T + 100`` is muted, and so is a window at
-``T + 4,100``, while one at ``T + 4,112`` runs.
+the earlier windows, and a tone forgets an earlier window once the timebase
+has left its ``T' + N' + 16`` far behind (see Clock, reset and time). For
+example, after a 4,096-sample window at ``T``, a 32-sample window at
+``T + 100`` is muted, and so is a window at ``T + 4,100``, while one at
+``T + 4,112`` runs.
 
 A window runs only if it is neither late nor muted by the gap. Its result is
 seen in the result register from cycle ``W + 10``, in either mode. A muted
@@ -1636,7 +1652,8 @@ acquisition queue, whatever their times, so such a window belongs to the shot
 that the marker closes, and two markers at one time close two shots.
 Then issue sets the cursor to the later of the cursor and
 ``TIMEBASE + 192``, taking the timebase of the cycle in which issue leaves the
-boundary. In that cycle REBASE takes the new cursor and its count steps by
+boundary. A cursor that the timebase has left far behind is the earlier one
+(see Clock, reset and time). In that cycle REBASE takes the new cursor and its count steps by
 one, also when the cursor does not move. RUN sets REBASE to CURSOR_START with
 a count of zero in the cycle the run takes effect, and a RUN wins over a
 boundary left in the same cycle. A host that polls REBASE while the program

@@ -536,6 +536,19 @@ the timebase plus 192 (four times the rebase lead). Later means a positive
 difference as a signed 48-bit number, so the boundary works across the wrap
 of the timebase. The compare uses a copy of the timebase registered one cycle
 earlier plus 196, which is the same value.
+
+A program may leave the cursor alone for longer than 2^47 samples, in a
+classical loop for example, and then the sign of the difference turns round.
+So issue keeps ``cursor_behind_reg``, from the difference of bits 47:32 of
+the timebase and the cursor taken as a 16-bit number. A difference of 2 to
+2^15 - 1 (more than 2^32 samples behind) sets it, 0 or 1 clears it, and a
+larger one, which means the cursor is either far ahead or 2^47 or more
+behind, leaves it as it was. A wait is under 2^32 samples and the timebase's
+upper bits step by one, so the difference never jumps past the range that
+sets the flag. A SYNC can move the timebase anywhere, but it is honoured only
+with the core stopped or halted, so a RUN loads the cursor before the next
+boundary. RUN and a boundary that moves the cursor clear the flag, and a
+boundary always moves a flagged cursor.
 The CURSOR_START and REBASE registers sit in issue, next to the cursor, so
 they change on the same edge, but they are reset by ``rst_n`` alone. ``issue_at_shot`` is the
 state register itself, so a commit that sees it high can rely on issue still
@@ -653,7 +666,18 @@ events and markers included). Times are compared modulo 2^48, so we subtract
 the two 48-bit times and take the sign bit of the difference. The last time
 has a valid flag beside it, and the order check is skipped while the flag is
 clear. Either reset and an honoured SYNC clear the flag, because the new epoch
-may be lower. Shot markers are never late. A late pulse or
+may be lower.
+
+The sign of the difference is right only while the two times lie within 2^47
+samples, and a queue can idle longer than that. So the queue also clears the
+flag once the timebase has left the last time far behind, in the sense of
+the specification: bits 47:32 of the registered timebase minus those of the
+last time, as a 16-bit number, lie between 2 and 2^15 - 1. The timebase has
+then passed the time by more than 2^32 samples, so no event on time can be
+earlier. The timeline hands every queue and window release those 16 bits
+(``now_high``), which change once in 2^30 cycles, and the clear opens the
+storage gate for its one cycle. The 16-bit subtractor switches only when the
+last time or those bits change. Shot markers are never late. A late pulse or
 phase update is counted at release, holds its arm slot until it leaves like
 any other event and then plays nothing. Events of a kind the lane does not
 play are dropped at release without a count: windows and markers on tone and
@@ -737,7 +761,8 @@ the first free sample, the latest ``T + N + 16`` of all its windows so far,
 as a 48-bit register with a valid flag, and a window whose time is earlier
 than it gets its tone's gap bit. Both compares take the sign of the 48-bit
 difference, as the queue's order check does. Either reset and an honoured SYNC
-clear the flag, and a tone whose flag is clear has no earlier window. Each feedline keeps one shot
+clear the flag, and so does a limit that the timebase has left far behind,
+judged as in the queue. A tone whose flag is clear has no earlier window. Each feedline keeps one shot
 parity bit, flipped by every marker released, and a window takes the parity
 in force when it is released. The gap bits, the parity and the queued cycle
 travel with the window in its arm slot, which is 78 bits wide on the

@@ -439,9 +439,3 @@ reason.
   bus, with no bound in the specification. The statistics tests with
   leakage pause their record pops during a TAKE and read in 64-byte pieces
   to keep credits free.
-- Times are ordered modulo 2^48, as the specification says, so two times
-  more than 2^47 samples apart (about 27 hours) order the wrong way round.
-  A queue's last released time and a readout tone's window limit that have
-  not changed for that long, with no reset or SYNC between, make the next
-  event of that queue late by the order rule or the next window of that
-  tone muted by the gap. No test runs that long.
