@@ -38,16 +38,19 @@ Times are compared modulo 2^48. A time ``a`` is earlier than a time ``b`` when
 
 The block remembers three times between events: each queue's last released
 time, each readout tone's window limit and the cursor of quantum issue. So
-that an idle lane, tone or program never turns their order round, a
-remembered time that the timebase has left far behind stops counting. It is
-left far behind in a cycle in which bits 47:32 of the timebase, taken modulo
-2^16, run 2 to 2^15 - 1 ahead of its own bits 47:32. That first happens
-between 2^32 and 2^33 samples (3 to 6 seconds) after the timebase passed it.
-From the next cycle on, the queue has no earlier event and the tone no
-earlier window, as after a SYNC, and a cursor that far behind is behind the
-timebase at every shot boundary, however long it has stayed there. So these
-orders come out as in absolute time for any length of idle, as long as no
-event lies 2^47 samples or more from the timebase.
+that an idle lane, tone or program never turns their order round, none of
+them is left to fall far behind the timebase. A remembered time is left far
+behind in a cycle in which bits 47:32 of the timebase, taken modulo 2^16, run
+2 to 2^15 - 1 ahead of its own bits 47:32. That first happens between 2^32
+and 2^33 samples (3 to 6 seconds) after the timebase passed it. From the next
+cycle on, the queue has no earlier event and the tone no earlier window, as
+after a SYNC. The cursor is pulled up instead. In every cycle in which the
+timebase's bits 47:32 run 3 to 2^15 - 1 ahead of the cursor's, issue sets the
+cursor's bits 47:32 to the timebase's minus 2 and keeps its low 32 bits,
+before it adds a wait of that cycle. The cursor is then still more than 2^32
+samples behind, so the events placed at it are late and a shot boundary
+moves it. An idle of any length thus leaves these orders right, as long as
+no event lies 2^47 samples or more from the timebase.
 
 Reset domains
 ~~~~~~~~~~~~~
@@ -791,7 +794,8 @@ Quantum operations
 ------------------
 
 Issue keeps a 48-bit cursor in samples. A bundle header adds its wait, and
-QWAITR adds a register. Every operation of a bundle gets the cursor value
+QWAITR adds a register. A cursor far behind the timebase is pulled up (see
+Clock, reset and time). Every operation of a bundle gets the cursor value
 after the header's wait. Issue expands one operation a cycle through one
 opcode-table read, and writes all the events of that step to their queues in
 the same cycle. A step waits while any of its queues is full; no event is
@@ -1652,8 +1656,7 @@ acquisition queue, whatever their times, so such a window belongs to the shot
 that the marker closes, and two markers at one time close two shots.
 Then issue sets the cursor to the later of the cursor and
 ``TIMEBASE + 192``, taking the timebase of the cycle in which issue leaves the
-boundary. A cursor that the timebase has left far behind is the earlier one
-(see Clock, reset and time). In that cycle REBASE takes the new cursor and its count steps by
+boundary. In that cycle REBASE takes the new cursor and its count steps by
 one, also when the cursor does not move. RUN sets REBASE to CURSOR_START with
 a count of zero in the cycle the run takes effect, and a RUN wins over a
 boundary left in the same cycle. A host that polls REBASE while the program

@@ -537,18 +537,19 @@ difference as a signed 48-bit number, so the boundary works across the wrap
 of the timebase. The compare uses a copy of the timebase registered one cycle
 earlier plus 196, which is the same value.
 
-A program may leave the cursor alone for longer than 2^47 samples, in a
-classical loop for example, and then the sign of the difference turns round.
-So issue keeps ``cursor_behind_reg``, from the difference of bits 47:32 of
-the timebase and the cursor taken as a 16-bit number. A difference of 2 to
-2^15 - 1 (more than 2^32 samples behind) sets it, 0 or 1 clears it, and a
-larger one, which means the cursor is either far ahead or 2^47 or more
-behind, leaves it as it was. A wait is under 2^32 samples and the timebase's
-upper bits step by one, so the difference never jumps past the range that
-sets the flag. A SYNC can move the timebase anywhere, but it is honoured only
-with the core stopped or halted, so a RUN loads the cursor before the next
-boundary. RUN and a boundary that moves the cursor clear the flag, and a
-boundary always moves a flagged cursor.
+A program that falls behind, or spins in a classical loop, can leave the
+cursor behind the timebase for longer than 2^47 samples, and then the sign of
+the difference turns round, both at the boundary and for the events placed
+at the cursor. So issue keeps the cursor near. It takes bits 47:32 of the
+timebase minus those of the cursor as a 16-bit number, and while that lies
+between 3 and 2^15 - 1 it writes the timebase's bits minus two into the
+cursor's upper bits, with any wait of the cycle added by the cursor's one
+adder. The timebase's upper bits step by one, so the difference never
+jumps past that range, and the cursor stays between 2^32 and 2^34 samples
+behind however long the program idles. Events placed there are late, as they
+were, and the boundary compare stays right. A SYNC can move the timebase
+anywhere, but it is honoured only with the core stopped or halted, so a RUN
+loads the cursor before the next event.
 The CURSOR_START and REBASE registers sit in issue, next to the cursor, so
 they change on the same edge, but they are reset by ``rst_n`` alone. ``issue_at_shot`` is the
 state register itself, so a commit that sees it high can rely on issue still

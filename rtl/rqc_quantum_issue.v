@@ -301,50 +301,40 @@ module rqc_quantum_issue (
 
   wire [TW-1:0] run_cursor = timebase + REBASE_SAMPLES;
 
+  // The cursor is behind the re-base target when their difference, taken as
+  // a signed 48-bit number, is negative
+  wire shot_moves = $signed(cursor_reg - rebase_time_reg) < 0;
+  wire [TW-1:0] shot_cursor = shot_moves ? rebase_time_reg : cursor_reg;
+
   // A cursor that the timebase has left far behind
-  // Their upper 16 bits tell how far: modulo 2^16 the timebase's run two or
-  // more ahead of the cursor's once it has passed the cursor by more than
-  // 2^32 samples, and no more than one ahead while it has passed it by less.
-  // We keep a flag of the first case, which a boundary that could otherwise
-  // leave the cursor behind must move. The difference changes by one at most
-  // at a step: the timebase's upper bits step by one, and a wait is under
-  // 2^32 samples. So once the flag is set, the cursor comes within 2^33
-  // samples of the timebase, with a difference of one, before the flag
-  // clears, and the difference leaves the range of two to 2^15 - 1 upwards
-  // only when the cursor is 2^47 or more behind. The flag holds then, however
-  // long the cursor stays there. RUN and a boundary that moves the cursor put
-  // it at the timebase plus the rebase lead and clear the flag.
+  // A program that falls behind, or idles in a classical loop, can leave the
+  // cursor behind the timebase by any amount, and past 2^47 samples the
+  // signed compares would put it ahead. So once the timebase's upper 16 bits
+  // run 3 to 2^15 - 1 ahead of the cursor's, modulo 2^16, we pull the
+  // cursor's upper bits up to two below the timebase's and keep its lower
+  // bits. It stays more than 2^32 samples behind, so the events placed at it
+  // are still late, and never falls 2^34 samples behind. A wait of the same
+  // cycle adds on top.
   localparam HIGH_LSB = `RQC_FORGET_LSB;
   localparam AGE_W = TW - HIGH_LSB;
-  wire [AGE_W-1:0] cursor_age = timebase[TW-1:HIGH_LSB] - cursor_reg[TW-1:HIGH_LSB];
-  wire cursor_far = !cursor_age[AGE_W-1] && (|cursor_age[AGE_W-2:1]);
-  wire cursor_near = (cursor_age[AGE_W-1:1] == {(AGE_W - 1) {1'b0}});
-  reg cursor_behind_reg;
+  localparam [AGE_W-1:0] BEHIND_KEPT = 2;
 
-  // The cursor is behind the re-base target when it is that far behind, or
-  // else when their difference, taken as a signed 48-bit number, is negative
-  wire shot_moves = cursor_behind_reg || ($signed(cursor_reg - rebase_time_reg) < 0);
-  wire [TW-1:0] shot_cursor = shot_moves ? rebase_time_reg : cursor_reg;
+  wire [AGE_W-1:0] now_high = timebase[TW-1:HIGH_LSB];
+  wire [AGE_W-1:0] cursor_age = now_high - cursor_reg[TW-1:HIGH_LSB];
+  wire cursor_far = !cursor_age[AGE_W-1] && (cursor_age > BEHIND_KEPT);
+  wire [TW-1:0] cursor_base = cursor_far ? {now_high - BEHIND_KEPT, cursor_reg[HIGH_LSB-1:0]} :
+      cursor_reg;
+  wire [TW-1:0] cursor_wait = advance_go ? {{(TW - 32) {1'b0}}, head_data} : {TW{1'b0}};
 
   always @(posedge clk) begin
     if (rst) begin
       cursor_reg <= {TW{1'b0}};
     end else if (run_load) begin
       cursor_reg <= cursor_start_reg;
-    end else if (advance_go) begin
-      cursor_reg <= cursor_reg + {{(TW - 32) {1'b0}}, head_data};
     end else if (shot_release && shot_moves) begin
       cursor_reg <= rebase_time_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || run_load || (shot_release && shot_moves)) begin
-      cursor_behind_reg <= 1'b0;
-    end else if (cursor_far) begin
-      cursor_behind_reg <= 1'b1;
-    end else if (cursor_near) begin
-      cursor_behind_reg <= 1'b0;
+    end else if (advance_go || cursor_far) begin
+      cursor_reg <= cursor_base + cursor_wait;
     end
   end
 
