@@ -49,8 +49,11 @@ timebase's bits 47:32 run 3 to 2^15 - 1 ahead of the cursor's, issue sets the
 cursor's bits 47:32 to the timebase's minus 2 and keeps its low 32 bits,
 before it adds a wait of that cycle. The cursor is then still more than 2^32
 samples behind, so the events placed at it are late and a shot boundary
-moves it. An idle of any length thus leaves these orders right, as long as
-no event lies 2^47 samples or more from the timebase.
+moves it. A RUN held behind the old program's entries (see Shots and
+commits) loads CURSOR_START in the same pulled form once that has been left
+far behind, and CURSOR_START itself keeps its value. An idle of any length
+thus leaves these orders right for every event placed less than 2^46 samples
+(about 13.6 hours) ahead of the timebase.
 
 Reset domains
 ~~~~~~~~~~~~~

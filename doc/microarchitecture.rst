@@ -547,7 +547,10 @@ cursor's upper bits, with any wait of the cycle added by the cursor's one
 adder. The timebase's upper bits step by one, so the difference never
 jumps past that range, and the cursor stays between 2^32 and 2^34 samples
 behind however long the program idles. Events placed there are late, as they
-were, and the boundary compare stays right. A SYNC can move the timebase
+were, and the boundary compare stays right. CURSOR_START can wait just as
+long behind old entries, so ``start_behind_reg`` records, while a RUN is
+held, that it has been left far behind, and the RUN then loads it with the
+same upper bits. A SYNC can move the timebase
 anywhere, but it is honoured only with the core stopped or halted, so a RUN
 loads the cursor before the next event.
 The CURSOR_START and REBASE registers sit in issue, next to the cursor, so

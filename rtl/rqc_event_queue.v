@@ -86,12 +86,9 @@ module rqc_event_queue #(
                                       {{PTR_W{1'b0}}, release_head};
 
   // Forgetting the last released time
-  // Once the timebase's upper 16 bits run two or more ahead of the time's,
-  // modulo 2^16, the timebase has passed it by more than 2^32 samples, so no
-  // event on time can be earlier than it. We clear its valid flag then, long
-  // before the two lie 2^47 apart and their order would turn round. The
-  // compare takes the registered timebase, whose upper bits change once in
-  // 2^30 cycles.
+  // With the timebase's upper 16 bits two or more ahead of the time's, modulo
+  // 2^16, no event on time can be earlier, so we clear its flag long before
+  // the signed compare would turn round.
   wire [AGE_W-1:0] prev_age = now_high - prev_time_reg[`RQC_TIME_W-1:HIGH_LSB];
   wire prev_forget = prev_valid_reg & ~prev_age[AGE_W-1] & (|prev_age[AGE_W-2:1]);
 

@@ -306,35 +306,49 @@ module rqc_quantum_issue (
   wire shot_moves = $signed(cursor_reg - rebase_time_reg) < 0;
   wire [TW-1:0] shot_cursor = shot_moves ? rebase_time_reg : cursor_reg;
 
-  // A cursor that the timebase has left far behind
-  // A program that falls behind, or idles in a classical loop, can leave the
-  // cursor behind the timebase by any amount, and past 2^47 samples the
-  // signed compares would put it ahead. So once the timebase's upper 16 bits
-  // run 3 to 2^15 - 1 ahead of the cursor's, modulo 2^16, we pull the
-  // cursor's upper bits up to two below the timebase's and keep its lower
-  // bits. It stays more than 2^32 samples behind, so the events placed at it
-  // are still late, and never falls 2^34 samples behind. A wait of the same
-  // cycle adds on top.
+  // Cursor left far behind
+  // A program that falls behind, or spins in a classical loop, can leave the
+  // cursor any distance behind, and past 2^47 samples the signed compares put
+  // it ahead. So while the timebase's upper 16 bits run 3 to 2^15 - 1 ahead of
+  // the cursor's, we set those to the timebase's minus two. The cursor stays
+  // over 2^32 samples behind, so its events are still late, and a wait of the
+  // cycle adds on top. A RUN held behind old entries loads CURSOR_START in
+  // the same form once that has been left far behind.
   localparam HIGH_LSB = `RQC_FORGET_LSB;
   localparam AGE_W = TW - HIGH_LSB;
   localparam [AGE_W-1:0] BEHIND_KEPT = 2;
 
   wire [AGE_W-1:0] now_high = timebase[TW-1:HIGH_LSB];
+  wire [AGE_W-1:0] kept_high = now_high - BEHIND_KEPT;
   wire [AGE_W-1:0] cursor_age = now_high - cursor_reg[TW-1:HIGH_LSB];
+  wire [AGE_W-1:0] start_age = now_high - cursor_start_reg[TW-1:HIGH_LSB];
   wire cursor_far = !cursor_age[AGE_W-1] && (cursor_age > BEHIND_KEPT);
-  wire [TW-1:0] cursor_base = cursor_far ? {now_high - BEHIND_KEPT, cursor_reg[HIGH_LSB-1:0]} :
-      cursor_reg;
+  wire start_far = !start_age[AGE_W-1] && (start_age > BEHIND_KEPT);
+  reg start_behind_reg;
+
+  wire [TW-1:0] cursor_base = cursor_far ? {kept_high, cursor_reg[HIGH_LSB-1:0]} : cursor_reg;
   wire [TW-1:0] cursor_wait = advance_go ? {{(TW - 32) {1'b0}}, head_data} : {TW{1'b0}};
+  wire [TW-1:0] run_start = (start_far || start_behind_reg) ?
+      {kept_high, cursor_start_reg[HIGH_LSB-1:0]} : cursor_start_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       cursor_reg <= {TW{1'b0}};
     end else if (run_load) begin
-      cursor_reg <= cursor_start_reg;
+      cursor_reg <= run_start;
     end else if (shot_release && shot_moves) begin
       cursor_reg <= rebase_time_reg;
     end else if (advance_go || cursor_far) begin
       cursor_reg <= cursor_base + cursor_wait;
+    end
+  end
+
+  // A held RUN's start, once left far behind, stays so until the next RUN
+  always @(posedge clk) begin
+    if (rst || run_pulse) begin
+      start_behind_reg <= 1'b0;
+    end else if (run_hold_reg && start_far) begin
+      start_behind_reg <= 1'b1;
     end
   end
 

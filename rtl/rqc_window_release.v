@@ -57,15 +57,14 @@ module rqc_window_release (
   reg [TONES-1:0] limit_valid_reg;
   reg [TONES-1:0] gap;
   reg [TONES-1:0] raise;
-  reg [AGE_W-1:0] age;
   integer t;
 
-  // Once the timebase's upper 16 bits run two or more ahead of a limit's,
-  // modulo 2^16, the timebase has passed the limit by more than 2^32 samples,
-  // so no window on time can start before it. We clear the tone's valid flag
-  // then, long before the two lie 2^47 apart and their order would turn
-  // round. The compare takes the registered timebase.
-  always @(*) begin
+  // Forgetting limits left far behind
+  // With the timebase's upper 16 bits two or more ahead of a limit's, modulo
+  // 2^16, no window on time can start before the limit, so we clear its flag
+  // long before the signed compare would turn round.
+  always @(*) begin : forget_calc
+    reg [AGE_W-1:0] age;
     for (t = 0; t < TONES; t = t + 1) begin
       age = now_high - limit_reg[t][TIME_W-1:HIGH_LSB];
       forget[t] = limit_valid_reg[t] && !age[AGE_W-1] && (|age[AGE_W-2:1]);
