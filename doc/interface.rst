@@ -52,8 +52,8 @@ samples behind, so the events placed at it are late and a shot boundary
 moves it. A RUN held behind the old program's entries (see Shots and
 commits) loads CURSOR_START in the same pulled form once that has been left
 far behind, and CURSOR_START itself keeps its value. An idle of any length
-thus leaves these orders right for every event placed less than 2^46 samples
-(about 13.6 hours) ahead of the timebase.
+thus leaves these orders right for every event whose time lies within 2^46
+samples (about 13.6 hours) of the timebase.
 
 Reset domains
 ~~~~~~~~~~~~~

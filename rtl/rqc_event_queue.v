@@ -205,8 +205,12 @@ module rqc_event_queue #(
       fetch_measure_reg <= measure(fetch_time[`RQC_TIME_W-1:2], now_cycle_reg);
       head_measure_reg <= measure(head_time[`RQC_TIME_W-1:2], now_cycle_reg);
       head_fresh_reg <= head_load;
+      // A head judged against the last released time is no longer late by
+      // order once that time is forgotten
       if (head_load) begin
-        head_order_late_reg <= order_late_next;
+        head_order_late_reg <= order_late_next & ~(prev_forget & ~head_valid_reg);
+      end else if (prev_forget) begin
+        head_order_late_reg <= 1'b0;
       end
     end
   end
