@@ -70,6 +70,7 @@ module rqc_gate_timeline_formal (
       .s_ready   (s_ready),
       .s_spare   (s_spare),
       .now_next  (now_next),
+      .now_high  (now_cycle[`RQC_TIME_W-3:`RQC_FORGET_LSB-2]),
       .arm_room  (arm_room),
       .rel_valid (queue_rel_valid),
       .rel_entry (queue_rel_entry),
@@ -214,6 +215,12 @@ module rqc_gate_timeline_formal (
   wire [`RQC_ENTRY_W-1:0] head_entry = u_queue.head_entry_reg;
   wire [`RQC_TIME_W-3:0] queue_now = u_queue.now_cycle_reg;
   wire [`RQC_TIME_W:0] queue_last = {u_queue.prev_valid_reg, u_queue.prev_time_reg};
+  // The last released time is forgotten once the timebase's bits 47:32 run 2
+  // to 2^15 - 1 ahead of its own
+  wire [15:0] queue_last_age = now_cycle[`RQC_TIME_W-3:`RQC_FORGET_LSB-2] -
+      u_queue.prev_time_reg[`RQC_TIME_W-1:`RQC_FORGET_LSB];
+  wire queue_forget = u_queue.prev_valid_reg && queue_last_age >= 16'd2 &&
+      queue_last_age < 16'h8000;
   wire [63:0] count0 = {u_counters.g_lane[0].high_count_reg, u_counters.g_lane[0].low_count_reg};
   wire [63:0] count1 = {u_counters.g_lane[1].high_count_reg, u_counters.g_lane[1].low_count_reg};
 
@@ -261,6 +268,7 @@ module rqc_gate_timeline_formal (
       a_queue_write : assert (!s_valid || u_queue.storage_en);
       a_queue_read : assert (!u_queue.ram_read || u_queue.storage_en);
       a_queue_head : assert (!u_queue.head_load || u_queue.storage_en);
+      a_queue_forget : assert (!queue_forget || u_queue.storage_en);
       a_queue_reset : assert (core_rst_n || u_queue.storage_en);
       a_queue_held :
       assert (queue_pass_reg || (fetch_entry == fetch_entry_reg && head_entry == head_entry_reg &&
@@ -308,6 +316,8 @@ module rqc_gate_timeline_formal (
 
       c_queue_shut : cover (core_rst_n && !u_queue.storage_en && !test_mode);
       c_queue_open : cover (core_rst_n && s_valid && u_queue.occupancy_reg == '0);
+      c_queue_forget :
+      cover (core_rst_n && queue_forget && u_queue.occupancy_reg == '0 && !s_valid && !sync_clear);
       c_tone_shut :
       cover (core_rst_n && !u_tone_arm.slots_en && !test_mode && tone_class == '0 && started_reg);
       c_acq_leave : cover (core_rst_n && |u_acq_arm.leave && !rel_valid);

@@ -41,6 +41,7 @@ module rqc_queue_formal (
       .s_ready   (s_ready),
       .s_spare   (s_spare),
       .now_next  (now_next),
+      .now_high  (now_cycle[`RQC_TIME_W-3:`RQC_FORGET_LSB-2]),
       .arm_room  (arm_room),
       .rel_valid (rel_valid),
       .rel_entry (rel_entry),
@@ -217,9 +218,24 @@ module rqc_queue_formal (
     return $signed(cycle - now_cycle);
   endfunction
 
-  // Time of the last release, forgotten at a reset or SYNC
+  // A remembered time is left far behind while the timebase's bits 47:32
+  // run 2 to 2^15 - 1 ahead of its own, modulo 2^16
+  localparam int HIGH_W = `RQC_TIME_W - `RQC_FORGET_LSB;
+
+  function automatic logic far_behind(logic [`RQC_TIME_W-1:0] remembered);
+    logic [HIGH_W-1:0] age;
+    age = now_cycle[CYCLE_W-1:CYCLE_W-HIGH_W] - remembered[`RQC_TIME_W-1:`RQC_FORGET_LSB];
+    return age >= HIGH_W'(2) && age < HIGH_W'(1 << (HIGH_W - 1));
+  endfunction
+
+  // Time of the last release, forgotten at a reset or SYNC and once the
+  // timebase has left it far behind, and the time last forgotten that way
   logic [`RQC_TIME_W-1:0] last_time_reg;
   logic                   last_valid_reg;
+  logic [`RQC_TIME_W-1:0] lost_time_reg;
+  logic                   lost_valid_reg;
+
+  wire                    last_forget = last_valid_reg && far_behind(last_time_reg);
 
   always_ff @(posedge clk) begin
     if (!core_rst_n) begin
@@ -231,6 +247,17 @@ module rqc_queue_formal (
     end else if (sync_clear) begin
       last_time_reg  <= '0;
       last_valid_reg <= 1'b0;
+    end else if (last_forget) begin
+      last_valid_reg <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!core_rst_n || rel_valid || sync_clear) begin
+      lost_valid_reg <= 1'b0;
+    end else if (last_forget) begin
+      lost_time_reg  <= last_time_reg;
+      lost_valid_reg <= 1'b1;
     end
   end
 
@@ -270,6 +297,11 @@ module rqc_queue_formal (
           && !rel_early && !rel_late);
       c_late_across_wrap : cover (rel_valid && last_valid_reg && rel_time > last_time_reg
           && rel_early && !rel_past && rel_late);
+      c_forget : cover (last_forget && !rel_valid && !sync_clear);
+      c_on_time_after_forget :
+      cover (rel_valid && lost_valid_reg && earlier(
+          rel_time, lost_time_reg
+      ) && !rel_past && !rel_late);
       if (dut.head_valid_reg) begin
         a_head_delta : assert (dut.head_delta == head_delta);
         a_head_near : assert (dut.head_near == (head_lead <= RELEASE_LEAD));

@@ -10,6 +10,7 @@ module rqc_event_queue_chk #(
     input logic         s_ready,
     input logic         s_spare,
     input logic [ 45:0] now_next,
+    input logic [ 15:0] now_high,
     input logic         arm_room,
     input logic         rel_valid,
     input logic [127:0] rel_entry,
@@ -43,6 +44,14 @@ module rqc_event_queue_chk #(
     logic [47:0] distance;
     distance = time_a - time_b;
     return distance[47];
+  endfunction
+
+  // A remembered time is forgotten once the timebase's bits 47:32 run 2 to
+  // 2^15 - 1 ahead of its own, modulo 2^16
+  function automatic logic far_behind(logic [47:0] remembered);
+    logic [15:0] age;
+    age = now_high - remembered[47:32];
+    return age >= 16'd2 && age < 16'h8000;
   endfunction
 
   always @(posedge clk) begin
@@ -87,6 +96,8 @@ module rqc_event_queue_chk #(
         last_valid <= 1'b1;
       end else if (sync_clear) begin
         last_time  <= '0;
+        last_valid <= 1'b0;
+      end else if (last_valid && far_behind(last_time)) begin
         last_valid <= 1'b0;
       end
       if (rel_valid) begin
@@ -138,6 +149,7 @@ bind rqc_event_queue rqc_event_queue_chk #(
     .s_ready   (s_ready),
     .s_spare   (s_spare),
     .now_next  (now_next),
+    .now_high  (now_high),
     .arm_room  (arm_room),
     .rel_valid (rel_valid),
     .rel_entry (rel_entry),

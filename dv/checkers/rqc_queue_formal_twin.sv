@@ -10,6 +10,7 @@ module rqc_queue_formal_twin #(
     input logic         s_ready,
     input logic         s_spare,
     input logic [ 45:0] now_next,
+    input logic [ 15:0] now_high,
     input logic         arm_room,
     input logic         rel_valid,
     input logic [127:0] rel_entry,
@@ -83,13 +84,15 @@ module rqc_queue_formal_twin #(
   end
 
   // Lead of an entry's cycle over now, and the last released time with a flag
-  // that is clear while nothing was released since a reset or SYNC
+  // that is clear while nothing was released since a reset or SYNC, or once
+  // the timebase's bits 47:32 run 2 to 2^15 - 1 ahead of its own
   function automatic logic signed [45:0] lead(logic [45:0] cycle);
     return $signed(cycle - now_cycle);
   endfunction
 
   logic [47:0] last_time;
   logic        last_valid;
+  wire  [15:0] last_age = now_high - last_time[47:32];
 
   always_ff @(posedge clk) begin
     if (!core_rst_n) begin
@@ -100,6 +103,8 @@ module rqc_queue_formal_twin #(
       last_valid <= 1'b1;
     end else if (sync_clear) begin
       last_time  <= '0;
+      last_valid <= 1'b0;
+    end else if (last_age >= 16'd2 && last_age < 16'h8000) begin
       last_valid <= 1'b0;
     end
   end
@@ -209,6 +214,7 @@ bind rqc_event_queue rqc_queue_formal_twin #(
     .s_ready   (s_ready),
     .s_spare   (s_spare),
     .now_next  (now_next),
+    .now_high  (now_high),
     .arm_room  (arm_room),
     .rel_valid (rel_valid),
     .rel_entry (rel_entry),

@@ -11,6 +11,7 @@ module rqc_queue_gate_twin (
     input logic [127:0] fetch_entry,
     input logic [127:0] head_entry_reg,
     input logic [ 45:0] now_next,
+    input logic [ 15:0] now_high,
     input logic [ 45:0] now_cycle_reg,
     input logic [ 47:0] prev_time_reg,
     input logic         prev_valid_reg,
@@ -44,6 +45,15 @@ module rqc_queue_gate_twin (
   a_queue_head :
   assert property (@(posedge clk) disable iff (!seen_reset) head_load |-> storage_en)
   else $error("queue head load with its storage gate shut");
+
+  // The last released time is forgotten once the timebase's bits 47:32 run
+  // 2 to 2^15 - 1 ahead of its own
+  wire [15:0] prev_age = now_high - prev_time_reg[47:32];
+
+  a_queue_forget :
+  assert property (@(posedge clk) disable iff (!seen_reset)
+      core_rst_n && prev_valid_reg && prev_age >= 16'd2 && prev_age < 16'h8000 |-> storage_en)
+  else $error("queue forgets its last time with its storage gate shut");
 
   a_queue_reset :
   assert property (@(posedge clk) disable iff (!seen_reset) !core_rst_n |-> storage_en)
@@ -87,6 +97,7 @@ bind rqc_event_queue rqc_queue_gate_twin u_queue_gate_twin (
     .fetch_entry    (fetch_entry),
     .head_entry_reg (head_entry_reg),
     .now_next       (now_next),
+    .now_high       (now_high),
     .now_cycle_reg  (now_cycle_reg),
     .prev_time_reg  (prev_time_reg),
     .prev_valid_reg (prev_valid_reg),
