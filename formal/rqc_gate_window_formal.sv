@@ -8,6 +8,7 @@ module rqc_gate_window_formal (
     input logic                                            test_mode,
     // Window release
     input logic                                            sync_clear,
+    input logic [         `RQC_TIME_W-`RQC_FORGET_LSB-1:0] now_high,
     input logic                                            rel_valid,
     input logic [                                     1:0] rel_type,
     input logic [                       `RQC_RO_TONES-1:0] rel_tones,
@@ -55,6 +56,7 @@ module rqc_gate_window_formal (
       .core_rst_n(core_rst_n),
       .test_mode (test_mode),
       .sync_clear(sync_clear),
+      .now_high  (now_high),
       .rel_valid (rel_valid),
       .rel_type  (rel_type),
       .rel_tones (rel_tones),
@@ -153,6 +155,24 @@ module rqc_gate_window_formal (
     };
   end
 
+  // Tones whose limit the timebase has left far behind: its bits 47:32 run 2
+  // to 2^15 - 1 ahead of the limit's. The timebase is free here, so any
+  // limit may be forgotten in any cycle.
+  logic [TONES-1:0] far_behind;
+  logic [TONES-1:0] own_window;
+
+  for (genvar t = 0; t < TONES; t++) begin : g_forget
+    wire [15:0] age = now_high - u_release.limit_reg[t][TIME_W-1:`RQC_FORGET_LSB];
+    assign far_behind[t] = u_release.limit_valid_reg[t] && age >= 16'd2 && age < 16'h8000;
+    assign own_window[t] = rel_valid && rel_type == `RQC_EV_WINDOW && rel_tones[t];
+  end
+
+  logic [TONES-1:0] forgotten_reg;
+
+  always @(posedge clk) begin
+    forgotten_reg <= far_behind & ~own_window & {TONES{core_rst_n && !sync_clear}};
+  end
+
   logic limits_pass_reg;
   logic fields_pass_reg;
   logic [LIMITS_W-1:0] limits_reg;
@@ -176,6 +196,8 @@ module rqc_gate_window_formal (
     if (started_reg) begin
       a_release_load :
       assert (!(|u_release.raise || u_release.is_marker || sync_clear) || u_release.limit_en);
+      a_release_forget : assert (far_behind == '0 || u_release.limit_en);
+      a_release_forgotten : assert ((u_release.limit_valid_reg & forgotten_reg) == '0);
       a_release_reset : assert (core_rst_n || u_release.limit_en);
       a_release_held : assert (limits_pass_reg || limits == limits_reg);
       a_window_load : assert (!(|u_window.valid) || u_window.fields_en);
@@ -184,6 +206,7 @@ module rqc_gate_window_formal (
 
       c_release_shut : cover (core_rst_n && !test_mode && !u_release.limit_en && limit_seen_reg);
       c_release_sync : cover (core_rst_n && sync_clear && !rel_valid && limit_seen_reg);
+      c_release_forget : cover (core_rst_n && far_behind != '0 && !rel_valid && !sync_clear);
       c_window_shut : cover (core_rst_n && !test_mode && !u_window.fields_en && |win_valid);
     end
   end

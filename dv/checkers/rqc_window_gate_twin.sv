@@ -63,6 +63,54 @@ bind rqc_window_release rqc_window_gate_twin #(
     })
 );
 
+// Forgotten gap limits of the window release
+module rqc_window_limit_chk (
+    input logic                     clk,
+    input logic                     core_rst_n,
+    input logic                     sync_clear,
+    input logic [             15:0] now_high,
+    input logic                     rel_valid,
+    input logic [              1:0] rel_type,
+    input logic [`RQC_RO_TONES-1:0] rel_tones,
+    input logic [             47:0] limit_reg      [`RQC_RO_TONES],
+    input logic [`RQC_RO_TONES-1:0] limit_valid_reg,
+    input logic                     limit_en
+);
+
+  // A tone's limit is forgotten once the timebase's bits 47:32 run 2 to
+  // 2^15 - 1 ahead of its own. The gate must open for that, and from the
+  // next cycle on the tone has no earlier window unless a window of its own
+  // was released in that cycle.
+  for (genvar t = 0; t < `RQC_RO_TONES; t++) begin : g_tone
+    wire [15:0] age = now_high - limit_reg[t][47:32];
+    wire far_behind = limit_valid_reg[t] && age >= 16'd2 && age < 16'h8000;
+    wire own_window = rel_valid && rel_type == `RQC_EV_WINDOW && rel_tones[t];
+
+    a_limit_forget :
+    assert property (@(posedge clk) disable iff (!core_rst_n) far_behind |-> limit_en)
+    else $error("window release: tone %0d forgets its limit with the gate shut", t);
+
+    a_limit_forgotten :
+    assert property (@(posedge clk) disable iff (!core_rst_n)
+        far_behind && !own_window && !sync_clear |=> !limit_valid_reg[t])
+    else $error("window release: tone %0d kept a limit the timebase left far behind", t);
+  end
+
+endmodule
+
+bind rqc_window_release rqc_window_limit_chk u_window_limit_chk (
+    .clk            (clk),
+    .core_rst_n     (core_rst_n),
+    .sync_clear     (sync_clear),
+    .now_high       (now_high),
+    .rel_valid      (rel_valid),
+    .rel_type       (rel_type),
+    .rel_tones      (rel_tones),
+    .limit_reg      (limit_reg),
+    .limit_valid_reg(limit_valid_reg),
+    .limit_en       (limit_en)
+);
+
 bind rqc_window_merge rqc_window_gate_twin #(
     .STATE_W(TONES * 95 + 3)
 ) u_window_gate_twin (
