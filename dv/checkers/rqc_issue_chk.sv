@@ -26,7 +26,9 @@ module rqc_issue_chk (
     input wire                      issue_at_shot,
     input wire                      issue_idle,
     input wire [               1:0] credit_take,
+    input wire [   `RQC_TIME_W-1:0] timebase,
     input wire [   `RQC_TIME_W-1:0] cursor,
+    input wire [   `RQC_TIME_W-1:0] cursor_start,
     input wire [               5:0] fifo_stored,
     input wire                      fifo_head_valid,
     input wire                      lookup_busy,
@@ -74,17 +76,98 @@ module rqc_issue_chk (
   assert property (@(posedge clk) disable iff (in_reset) !after_reset |-> queue_ready == m_q_ready)
   else $error("ready copy %h against the queues' ready %h", queue_ready, m_q_ready);
 
-  // Cursor never moves back, modulo 2^48, except when the RUN cursor is loaded
-  function automatic logic earlier(input logic [`RQC_TIME_W-1:0] time_a,
-                                   input logic [`RQC_TIME_W-1:0] time_b);
-    logic [`RQC_TIME_W-1:0] distance;
-    distance = time_a - time_b;
-    return distance[`RQC_TIME_W-1];
+  // Timebase, cursor and CURSOR_START in absolute time
+  // We follow all three as 64-bit times that do not wrap, so the boundary
+  // rule can be checked however far the cursor has fallen behind. A step of
+  // the timebase counts as its signed 48-bit difference. Only after a reset
+  // do we take the cursor's distance to the timebase modulo 2^48, as issue
+  // does.
+  localparam longint REBASE_SAMPLES = 4 * `RQC_REBASE_LEAD;
+
+  function automatic longint signed_distance(input logic [`RQC_TIME_W-1:0] distance);
+    return longint'($signed(distance));
   endfunction
 
+  function automatic longint forward_distance(input logic [`RQC_TIME_W-1:0] distance);
+    return longint'({16'd0, distance});
+  endfunction
+
+  logic                     started;
+  logic                     tracking;
+  logic                     start_tracking;
+  logic                     load_before;
+  logic                     boundary_before;
+  logic                     run_before;
+  logic   [`RQC_TIME_W-1:0] timebase_before;
+  logic   [`RQC_TIME_W-1:0] cursor_before;
+  longint                   timebase_abs_before;
+  longint                   cursor_abs_before;
+  longint                   start_abs_before;
+  longint                   timebase_abs;
+  longint                   cursor_abs;
+  longint                   start_abs;
+  longint                   target_abs;
+
+  always_comb begin
+    timebase_abs = started ? timebase_abs_before + signed_distance(timebase - timebase_before) :
+        longint'(timebase);
+
+    if (!start_tracking) begin
+      start_abs = timebase_abs - signed_distance(timebase - cursor_start);
+    end else if (run_before) begin
+      start_abs = timebase_abs_before + REBASE_SAMPLES;
+    end else begin
+      start_abs = start_abs_before;
+    end
+
+    // A boundary leaves the cursor at the later of itself and the timebase
+    // of the boundary cycle plus 192
+    target_abs = timebase_abs_before + REBASE_SAMPLES;
+    if (!tracking) begin
+      cursor_abs = timebase_abs - signed_distance(timebase - cursor);
+    end else if (load_before) begin
+      cursor_abs = start_abs_before;
+    end else if (boundary_before) begin
+      cursor_abs = cursor_abs_before > target_abs ? cursor_abs_before : target_abs;
+    end else begin
+      cursor_abs = cursor_abs_before + forward_distance(cursor - cursor_before);
+    end
+  end
+
+  initial started = 1'b0;
+
+  always @(posedge clk) begin
+    started             <= 1'b1;
+    tracking            <= !in_reset;
+    start_tracking      <= rst_n;
+    load_before         <= run_load;
+    boundary_before     <= shot_release;
+    run_before          <= run_pulse;
+    timebase_before     <= timebase;
+    cursor_before       <= cursor;
+    timebase_abs_before <= timebase_abs;
+    cursor_abs_before   <= cursor_abs;
+    start_abs_before    <= start_abs;
+  end
+
+  a_cursor_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cursor_start == start_abs[`RQC_TIME_W-1:0])
+  else
+    $error(
+        "CURSOR_START %h, expected %h", $sampled(cursor_start), $sampled(start_abs[`RQC_TIME_W-1:0])
+    );
+
+  // RUN loads CURSOR_START and a boundary moves the cursor as above, however
+  // long ago the timebase passed it. Otherwise the cursor only moves ahead,
+  // by a wait of under 2^32 samples.
+  a_cursor_moves :
+  assert property (@(posedge clk) disable iff (in_reset) cursor == cursor_abs[`RQC_TIME_W-1:0])
+  else $error("cursor %h, expected %h", $sampled(cursor), $sampled(cursor_abs[`RQC_TIME_W-1:0]));
+
+  a_cursor_wait :
   assert property (@(posedge clk) disable iff (in_reset)
-      !in_reset && !run_load |=> !earlier(cursor, $past(cursor)))
-  else $error("cursor decreased");
+      tracking && !load_before && !boundary_before |-> cursor - cursor_before < 48'h1_0000_0000)
+  else $error("cursor moved from %h to %h", $sampled(cursor_before), $sampled(cursor));
 
   // Entries of a new run wait for the RUN cursor
   assert property (@(posedge clk) disable iff (in_reset) run_hold && head_pop |-> head_stale)
@@ -155,7 +238,9 @@ bind rqc_quantum_issue rqc_issue_chk u_issue_chk (
     .issue_at_shot  (issue_at_shot),
     .issue_idle     (issue_idle),
     .credit_take    (credit_take),
+    .timebase       (timebase),
     .cursor         (cursor_reg),
+    .cursor_start   (cursor_start),
     .fifo_stored    ({1'b0, u_fifo.stored_reg}),
     .fifo_head_valid(u_fifo.head_valid_reg),
     .lookup_busy    (s1_valid_reg || u_expand.busy),
