@@ -336,6 +336,12 @@ Quantum issue
    * - Own-qubit splits on masks over several lines keep the set in every
        step, for every COND_SET
      - ``issue_states: state_set_in_own_qubit_splits``
+   * - RUN loads CURSOR_START, a boundary leaves the cursor at the later of
+       itself and the timebase plus 192 in absolute time however long ago
+       the timebase passed it, and otherwise the cursor only moves ahead by
+       a wait (checkers ``a_cursor_moves`` and ``a_cursor_wait``, which
+       follow the timebase and the cursor as 64-bit times)
+     - every test that builds issue
 
 .. list-table::
    :header-rows: 1
@@ -362,6 +368,9 @@ Quantum issue
    * - ``cp_issue_set_reserved``
      - An event written with the reserved COND_SET 3
        (``issue_states: state_set_in_every_event``)
+   * - ``cp_issue_far_cursor_moved``
+     - A boundary that moves a cursor lying 2^47 samples or more behind its
+       target, which the order modulo 2^48 alone would leave in place
 
 Timeline
 --------
@@ -419,6 +428,12 @@ Timeline
    * - Random streams with every COND_SET and results in state 2, cycle for
        cycle against the model
      - ``timeline_states: test_random_streams_with_states``
+   * - A queue forgets its last released time, and a readout tone its gap
+       limit, once the timebase has left it far behind, and the storage and
+       limit gates open for that
+     - the queue and window checkers in every test that builds the
+       timeline, ``make formal`` (``rqc_queue``, ``rqc_gate_timeline``,
+       ``rqc_gate_window``)
 
 .. list-table::
    :header-rows: 1
@@ -453,6 +468,10 @@ Timeline
    * - ``cp_timeline_set_at_deadline``
      - A condition with COND_SET 1 or 2 whose result arrives in cycle
        C - 10 exactly (``timeline_states: test_state_at_the_deadline``)
+   * - ``cp_timeline_queue_forget``
+     - A queue forgets its last released time
+   * - ``cp_timeline_tone_forget``
+     - A readout tone forgets its gap limit
 
 Tone synthesis
 --------------

@@ -28,7 +28,11 @@ module rqc_issue_cover (
     input logic [  15:0] feed_left,
     input logic [   1:0] expand_set,
     input logic [  23:0] m_q_valid,
-    input logic [3071:0] m_q_entry
+    input logic [3071:0] m_q_entry,
+    input logic          shot_release,
+    input logic          cursor_behind,
+    input logic [  47:0] cursor,
+    input logic [  47:0] rebase_target
 );
 
   wire        live = rst_n && core_rst_n;
@@ -103,6 +107,13 @@ module rqc_issue_cover (
   cp_issue_copy_hold :
   cover property (@(posedge clk) live && copy_busy && fifo_head_valid);
 
+  // The cursor is 2^47 or more behind, so it looks ahead of the target
+  // modulo 2^48 and only the far-behind flag moves it
+  wire [47:0] cursor_lead = cursor - rebase_target;
+
+  cp_issue_far_cursor_moved :
+  cover property (@(posedge clk) live && shot_release && cursor_behind && !cursor_lead[47]);
+
 endmodule
 
 bind rqc_quantum_issue rqc_issue_cover u_issue_cover (
@@ -133,5 +144,9 @@ bind rqc_quantum_issue rqc_issue_cover u_issue_cover (
     .feed_left      (u_expand.s2_feed_left_reg),
     .expand_set     (u_expand.s2_cond_set_reg),
     .m_q_valid      (m_q_valid),
-    .m_q_entry      (m_q_entry)
+    .m_q_entry      (m_q_entry),
+    .shot_release   (shot_release),
+    .cursor_behind  (cursor_behind_reg),
+    .cursor         (cursor_reg),
+    .rebase_target  (rebase_time_reg)
 );

@@ -39,7 +39,8 @@ module rqc_timeline_queue_cover (
     input logic       rel_valid,
     input logic [4:0] head_delta,
     input logic       head_order_late,
-    input logic       head_is_marker
+    input logic       head_is_marker,
+    input logic       prev_forget
 );
 
   localparam logic [4:0] MIN_LEAD = `RQC_MIN_LEAD;
@@ -59,6 +60,20 @@ module rqc_timeline_queue_cover (
 
   cp_timeline_marker_past :
   cover property (@(posedge clk) core_rst_n && rel_valid && head_is_marker && head_delta < MIN_LEAD);
+
+  cp_timeline_queue_forget :
+  cover property (@(posedge clk) core_rst_n && prev_forget);
+
+endmodule
+
+module rqc_timeline_window_cover (
+    input logic       clk,
+    input logic       core_rst_n,
+    input logic [7:0] forget
+);
+
+  cp_timeline_tone_forget :
+  cover property (@(posedge clk) core_rst_n && forget != '0);
 
 endmodule
 
@@ -173,7 +188,14 @@ bind rqc_event_queue rqc_timeline_queue_cover u_timeline_queue_cover (
     .rel_valid      (rel_valid),
     .head_delta     (head_delta),
     .head_order_late(head_order_late_reg),
-    .head_is_marker (head_is_marker)
+    .head_is_marker (head_is_marker),
+    .prev_forget    (prev_forget)
+);
+
+bind rqc_window_release rqc_timeline_window_cover u_timeline_window_cover (
+    .clk       (clk),
+    .core_rst_n(core_rst_n),
+    .forget    (forget)
 );
 
 bind rqc_arm_stage rqc_timeline_arm_cover #(
