@@ -336,11 +336,11 @@ Quantum issue
    * - Own-qubit splits on masks over several lines keep the set in every
        step, for every COND_SET
      - ``issue_states: state_set_in_own_qubit_splits``
-   * - RUN loads CURSOR_START, a boundary leaves the cursor at the later of
-       itself and the timebase plus 192 in absolute time however long ago
-       the timebase passed it, and otherwise the cursor only moves ahead by
-       a wait (checkers ``a_cursor_moves`` and ``a_cursor_wait``, which
-       follow the timebase and the cursor as 64-bit times)
+   * - RUN loads CURSOR_START, pulled up if it has been left far behind, a
+       boundary leaves the cursor at the later of itself and the timebase
+       plus 192, and otherwise the cursor moves only by the pull and a wait
+       (checkers ``a_cursor_moves`` and ``a_cursor_wait``, which follow the
+       timebase and the cursor as 64-bit times)
      - every test that builds issue
 
 .. list-table::
@@ -368,9 +368,11 @@ Quantum issue
    * - ``cp_issue_set_reserved``
      - An event written with the reserved COND_SET 3
        (``issue_states: state_set_in_every_event``)
-   * - ``cp_issue_far_cursor_moved``
-     - A boundary that moves a cursor lying 2^47 samples or more behind its
-       target, which the order modulo 2^48 alone would leave in place
+   * - ``cp_issue_cursor_pulled``
+     - A cursor left far behind pulled up near the timebase
+   * - ``cp_issue_held_start_pulled``
+     - A held RUN that loads a CURSOR_START left 2^47 samples or more behind
+       in its pulled form
 
 Timeline
 --------

@@ -77,19 +77,27 @@ module rqc_issue_chk (
   else $error("ready copy %h against the queues' ready %h", queue_ready, m_q_ready);
 
   // Timebase, cursor and CURSOR_START in absolute time
-  // We follow all three as 64-bit times that do not wrap, so the boundary
-  // rule can be checked however far the cursor has fallen behind. A step of
-  // the timebase counts as its signed 48-bit difference. Only after a reset
-  // do we take the cursor's distance to the timebase modulo 2^48, as issue
-  // does.
+  // We follow all three as 64-bit times that do not wrap, so the rules can be
+  // checked however far a time has fallen behind. A step of the timebase
+  // counts as its signed 48-bit difference. Only after a reset do we take the
+  // cursor's distance to the timebase modulo 2^48, as issue does. A cursor
+  // whose upper 16 bits lie three or more below the timebase's is pulled up to
+  // two below, keeping its low 32 bits, and a RUN loads CURSOR_START in that
+  // form too.
   localparam longint REBASE_SAMPLES = 4 * `RQC_REBASE_LEAD;
+  localparam int HIGH_LSB = `RQC_FORGET_LSB;
 
   function automatic longint signed_distance(input logic [`RQC_TIME_W-1:0] distance);
     return longint'($signed(distance));
   endfunction
 
-  function automatic longint forward_distance(input logic [`RQC_TIME_W-1:0] distance);
-    return longint'({16'd0, distance});
+  function automatic longint pulled(input longint time_abs, input longint now_abs);
+    longint now_epoch;
+    now_epoch = now_abs >>> HIGH_LSB;
+    if (now_epoch - (time_abs >>> HIGH_LSB) >= 3) begin
+      return ((now_epoch - 2) <<< HIGH_LSB) + (time_abs & 64'hFFFF_FFFF);
+    end
+    return time_abs;
   endfunction
 
   logic                     started;
@@ -99,7 +107,6 @@ module rqc_issue_chk (
   logic                     boundary_before;
   logic                     run_before;
   logic   [`RQC_TIME_W-1:0] timebase_before;
-  logic   [`RQC_TIME_W-1:0] cursor_before;
   longint                   timebase_abs_before;
   longint                   cursor_abs_before;
   longint                   start_abs_before;
@@ -107,6 +114,8 @@ module rqc_issue_chk (
   longint                   cursor_abs;
   longint                   start_abs;
   longint                   target_abs;
+  longint                   base_abs;
+  logic   [`RQC_TIME_W-1:0] wait_step;
 
   always_comb begin
     timebase_abs = started ? timebase_abs_before + signed_distance(timebase - timebase_before) :
@@ -121,16 +130,19 @@ module rqc_issue_chk (
     end
 
     // A boundary leaves the cursor at the later of itself and the timebase
-    // of the boundary cycle plus 192
+    // of the boundary cycle plus 192. Otherwise the cursor moves only by the
+    // pull and a wait of under 2^32 samples.
     target_abs = timebase_abs_before + REBASE_SAMPLES;
+    base_abs = pulled(cursor_abs_before, timebase_abs_before);
+    wait_step = cursor - base_abs[`RQC_TIME_W-1:0];
     if (!tracking) begin
       cursor_abs = timebase_abs - signed_distance(timebase - cursor);
     end else if (load_before) begin
-      cursor_abs = start_abs_before;
-    end else if (boundary_before) begin
-      cursor_abs = cursor_abs_before > target_abs ? cursor_abs_before : target_abs;
+      cursor_abs = pulled(start_abs_before, timebase_abs_before);
+    end else if (boundary_before && cursor_abs_before < target_abs) begin
+      cursor_abs = target_abs;
     end else begin
-      cursor_abs = cursor_abs_before + forward_distance(cursor - cursor_before);
+      cursor_abs = base_abs + longint'({16'd0, wait_step});
     end
   end
 
@@ -144,7 +156,6 @@ module rqc_issue_chk (
     boundary_before     <= shot_release;
     run_before          <= run_pulse;
     timebase_before     <= timebase;
-    cursor_before       <= cursor;
     timebase_abs_before <= timebase_abs;
     cursor_abs_before   <= cursor_abs;
     start_abs_before    <= start_abs;
@@ -157,17 +168,15 @@ module rqc_issue_chk (
         "CURSOR_START %h, expected %h", $sampled(cursor_start), $sampled(start_abs[`RQC_TIME_W-1:0])
     );
 
-  // RUN loads CURSOR_START and a boundary moves the cursor as above, however
-  // long ago the timebase passed it. Otherwise the cursor only moves ahead,
-  // by a wait of under 2^32 samples.
   a_cursor_moves :
   assert property (@(posedge clk) disable iff (in_reset) cursor == cursor_abs[`RQC_TIME_W-1:0])
   else $error("cursor %h, expected %h", $sampled(cursor), $sampled(cursor_abs[`RQC_TIME_W-1:0]));
 
   a_cursor_wait :
   assert property (@(posedge clk) disable iff (in_reset)
-      tracking && !load_before && !boundary_before |-> cursor - cursor_before < 48'h1_0000_0000)
-  else $error("cursor moved from %h to %h", $sampled(cursor_before), $sampled(cursor));
+      tracking && !load_before && !(boundary_before && cursor_abs_before < target_abs) |->
+      wait_step < 48'h1_0000_0000)
+  else $error("cursor moved from %h to %h", $sampled(base_abs[`RQC_TIME_W-1:0]), $sampled(cursor));
 
   // Entries of a new run wait for the RUN cursor
   assert property (@(posedge clk) disable iff (in_reset) run_hold && head_pop |-> head_stale)

@@ -30,9 +30,10 @@ module rqc_issue_cover (
     input logic [  23:0] m_q_valid,
     input logic [3071:0] m_q_entry,
     input logic          shot_release,
-    input logic          cursor_behind,
-    input logic [  47:0] cursor,
-    input logic [  47:0] rebase_target
+    input logic          run_load,
+    input logic          cursor_far,
+    input logic          start_far,
+    input logic          start_behind
 );
 
   wire        live = rst_n && core_rst_n;
@@ -107,12 +108,13 @@ module rqc_issue_cover (
   cp_issue_copy_hold :
   cover property (@(posedge clk) live && copy_busy && fifo_head_valid);
 
-  // The cursor is 2^47 or more behind, so it looks ahead of the target
-  // modulo 2^48 and only the far-behind flag moves it
-  wire [47:0] cursor_lead = cursor - rebase_target;
+  // The cursor pulled up near the timebase, and a held RUN that loads a
+  // start left 2^47 samples or more behind, which only the flag still knows
+  cp_issue_cursor_pulled :
+  cover property (@(posedge clk) live && cursor_far && !run_load && !shot_release);
 
-  cp_issue_far_cursor_moved :
-  cover property (@(posedge clk) live && shot_release && cursor_behind && !cursor_lead[47]);
+  cp_issue_held_start_pulled :
+  cover property (@(posedge clk) live && run_load && start_behind && !start_far);
 
 endmodule
 
@@ -146,7 +148,8 @@ bind rqc_quantum_issue rqc_issue_cover u_issue_cover (
     .m_q_valid      (m_q_valid),
     .m_q_entry      (m_q_entry),
     .shot_release   (shot_release),
-    .cursor_behind  (cursor_behind_reg),
-    .cursor         (cursor_reg),
-    .rebase_target  (rebase_time_reg)
+    .run_load       (run_load),
+    .cursor_far     (cursor_far),
+    .start_far      (start_far),
+    .start_behind   (start_behind_reg)
 );
