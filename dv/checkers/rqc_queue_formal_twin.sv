@@ -137,9 +137,12 @@ module rqc_queue_formal_twin #(
   else $error("queue written while not ready");
 
   // Our time comes from the timebase's next value, which skips the reset
-  // value, so it is right from the second cycle after a reset
+  // value, so it is right from the second cycle after a reset. A testbench
+  // that deposits a new timebase sets time_moved over the edges that see it.
+  bit time_moved = 1'b0;
+
   a_time_steps :
-  assert property (@(posedge clk) disable iff (!core_rst_n)
+  assert property (@(posedge clk) disable iff (!core_rst_n || time_moved)
       running_before && running_longer && !sync_clear |-> now_cycle == now_before + 1'b1)
   else $error("time moved without an honoured SYNC");
 

@@ -55,9 +55,13 @@ module rqc_timeline_chk (
     end
   end
 
-  // Timebase steps by four unless a SYNC loads the epoch
+  // Timebase steps by four unless a SYNC loads the epoch. A testbench that
+  // deposits a new timebase, to stand for a long idle, sets time_moved over
+  // the edges that see the jump.
+  bit time_moved = 1'b0;
+
   a_timebase_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !sync_clear_pulse && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || time_moved) !sync_clear_pulse && $past(
       rst_n
   ) |-> timebase == $past(
       timebase
