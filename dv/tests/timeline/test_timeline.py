@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from rqc_model.issue import LANE_ACQ0, LANE_FLUX0, LANE_RO0, NUM_LANES, lane_kind
+from rqc_model.issue import LANE_ACQ0, LANE_FLUX0, LANE_RO0, NUM_LANES, TIME_MASK, lane_kind
 from rqc_model.timeline import Timeline
 from timeline_env import (
     WRITE_LATENCY,
@@ -382,6 +382,222 @@ async def test_order_and_gap_across_wrap(dut):
     await env.check_counts()
     late_info = int(dut.late_info.value.to_unsigned())
     assert late_info == (2 << 48 | (wrap - 4)), f"LATE_INFO {late_info:x}"
+
+
+# Long idles
+# The timebase is moved by deposits, and every move stops once where the
+# remembered times are left far behind, as the real timebase would pass there.
+HALF_RANGE = 1 << 47
+FAR_LSB = 32
+
+
+def far_behind(now, time):
+    """The specification's rule: bits 47:32 of the timebase run 2 to 2^15 - 1 ahead of the time's."""
+    age = ((now >> FAR_LSB) - (time >> FAR_LSB)) & 0xFFFF
+    return 2 <= age < 1 << 15
+
+
+async def watch_to(env, cycle):
+    """Run without the model up to ``cycle`` and collect what the lanes are shown."""
+    now = int(env.dut.timebase.value.to_unsigned()) >> 2
+    return await watch(env, cycle - now)
+
+
+def window_rows(seen, qubit):
+    """(cycle, time, length - 1, late, gap, delay) of the windows shown to one readout tone."""
+    return [(cycle, item.time, item.len_m1, item.late, item.gap, item.delay)
+            for cycle, inputs in sorted(seen.items()) for tone, item in inputs.windows.items() if tone == qubit]
+
+
+def pulse_rows(seen, tone):
+    """(cycle, position, length, amplitude) of the pulses shown to one tone."""
+    return [(cycle, item.pos, item.length, item.amp)
+            for cycle, inputs in sorted(seen.items()) for number, item in inputs.tone_pulse.items() if number == tone]
+
+
+def on_time_window(time, length_m1=99):
+    """A window that runs: shown at C - 8, neither late nor muted, with no delay."""
+    return ((time & TIME_MASK) >> 2) - 8, time & TIME_MASK, length_m1, 0, 0, 0
+
+
+def on_time_pulse(time):
+    return ((time & TIME_MASK) >> 2) - 8, time & 3, 16, 0x1000
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_window_gap_after_long_idle(dut):
+    """Windows of a readout tone idle for more than 2^47 samples run, with no gap bit.
+
+    Windows of 100 samples at 1,000 and 6,000 leave the tone's limit at 6,116.
+    The next windows come 2^47 + 4,096 samples after the second one and every
+    1,000 samples after that, each clear of every earlier window in absolute
+    time.
+    """
+    env = await new_env(dut)
+    env.use_model = False
+    first = [1000, 6000]
+    for time in first:
+        env.queue(window(0, time, 0b1, 99))
+    seen = await watch_to(env, (first[-1] >> 2) + 20)
+    assert window_rows(seen, 0) == [on_time_window(time) for time in first], f"windows {window_rows(seen, 0)}"
+
+    limit = first[-1] + 100 + 16
+    later = [first[-1] + HALF_RANGE + 4096 + 1000 * index for index in range(5)]
+    stop = limit + (1 << 33)
+    assert far_behind(stop, limit) and later[0] == 0x8000_0000_2770
+    await env.move_timebase(stop)
+    await env.move_timebase(later[0] - 4 * 60)
+    for time in later:
+        env.queue(window(0, time, 0b1, 99))
+    seen = await watch_to(env, (later[-1] >> 2) + 20)
+
+    rows = window_rows(seen, 0)
+    assert rows == [on_time_window(time) for time in later], f"windows after the idle {rows}"
+    assert ERR_WINDOW_GAP not in env.err_cycles, f"WINDOW_GAP in cycles {env.err_cycles[ERR_WINDOW_GAP]}"
+    assert ERR_LATE not in env.err_cycles, f"LATE in cycles {env.err_cycles[ERR_LATE]}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_order_after_long_idle(dut):
+    """A queue idle for more than 2^47 samples plays its next pulse, not late by order.
+
+    Pulses at 4,000 and 8,000 play on time. The next one, at
+    4,000 + 2^47 + 8,192, is later than both in absolute time, and so is the
+    one after it.
+    """
+    env = await new_env(dut)
+    env.use_model = False
+    first = [4000, 8000]
+    for time in first:
+        env.queue(pulse(0, time, 1))
+    seen = await watch_to(env, (first[-1] >> 2) + 20)
+    assert pulse_rows(seen, 0) == [on_time_pulse(time) for time in first], f"pulses {pulse_rows(seen, 0)}"
+
+    later = [first[0] + HALF_RANGE + 8192, first[0] + HALF_RANGE + 9192]
+    stop = first[-1] + (1 << 33)
+    assert far_behind(stop, first[-1])
+    await env.move_timebase(stop)
+    await env.move_timebase(later[0] - 4 * 60)
+    for time in later:
+        env.queue(pulse(0, time, 1))
+    seen = await watch_to(env, (later[-1] >> 2) + 20)
+
+    rows = pulse_rows(seen, 0)
+    assert rows == [on_time_pulse(time) for time in later], f"pulses after the idle {rows}"
+    assert ERR_LATE not in env.err_cycles, f"LATE in cycles {env.err_cycles[ERR_LATE]}"
+    counts = await env.lane_counts()
+    assert counts == [(0, 0)] * NUM_LANES, f"LANE_CNT {counts}"
+    assert int(dut.late_info.value.to_unsigned()) == 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_long_idle_across_wrap(dut):
+    """Windows and pulses after an idle of more than 2^47 samples that spans the wrap play as queued.
+
+    The earlier windows and pulses lie a quarter of the range below 2^48, and
+    the later ones a quarter above it, 2^47 + 4,096 and 2^47 + 8,192 samples
+    after them.
+    """
+    env = await new_env(dut)
+    env.use_model = False
+    wrap = 1 << 48
+    base = wrap - (1 << 46)
+    await env.move_timebase(base)
+    first_windows = [base + 1000, base + 6000]
+    first_pulses = [base + 4000, base + 8000]
+    for time in first_windows:
+        env.queue(window(0, time, 0b1, 99))
+    for time in first_pulses:
+        env.queue(pulse(0, time, 1))
+    seen = await watch_to(env, (first_pulses[-1] >> 2) + 20)
+    assert window_rows(seen, 0) == [on_time_window(time) for time in first_windows]
+    assert pulse_rows(seen, 0) == [on_time_pulse(time) for time in first_pulses]
+
+    limit = first_windows[-1] + 100 + 16
+    later_windows = [(first_windows[-1] + HALF_RANGE + 4096 + 1000 * index) % wrap for index in range(4)]
+    later_pulses = [(first_pulses[0] + HALF_RANGE + 8192 + 1000 * index) % wrap for index in range(2)]
+    # Left far behind below the wrap, still far behind above it
+    stops = [limit + (1 << 33), 1 << 32]
+    assert all(far_behind(stop, time) for stop in stops for time in (limit, first_pulses[-1]))
+    for stop in stops:
+        await env.move_timebase(stop)
+    await env.move_timebase(later_windows[0] - 4 * 60)
+    for time in later_windows:
+        env.queue(window(0, time, 0b1, 99))
+    for time in later_pulses:
+        env.queue(pulse(0, time, 1))
+    seen = await watch_to(env, (later_windows[-1] >> 2) + 20)
+
+    assert window_rows(seen, 0) == [on_time_window(time) for time in later_windows], \
+        f"windows after the idle {window_rows(seen, 0)}"
+    assert pulse_rows(seen, 0) == [on_time_pulse(time) for time in later_pulses], \
+        f"pulses after the idle {pulse_rows(seen, 0)}"
+    assert ERR_WINDOW_GAP not in env.err_cycles, f"WINDOW_GAP in cycles {env.err_cycles[ERR_WINDOW_GAP]}"
+    assert ERR_LATE not in env.err_cycles, f"LATE in cycles {env.err_cycles[ERR_LATE]}"
+    counts = await env.lane_counts()
+    assert counts == [(0, 0)] * NUM_LANES, f"LANE_CNT {counts}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_limit_kept_until_far_behind(dut):
+    """A tone keeps its window limit until the first cycle in which it is left far behind, and forgets it after.
+
+    Only windows that are themselves over 2^32 samples late can show this,
+    since the gap goes by queued times whether a window is late or not. With
+    the timebase's bits 47:32 one ahead of the limit's, a window inside the
+    earlier one is still muted. Three such windows are then released in the
+    last cycle with those bits one ahead, the first with them two ahead and
+    the cycle after: the first two are muted and the third is not. A pulse
+    earlier than the queue's last released time, written while that time is
+    still remembered, is muted and counted once. It would be late by time
+    alone too, so it cannot tell whether the queue still remembers.
+    """
+    env = await new_env(dut)
+    env.use_model = False
+    env.queue(window(0, 1000, 0b1, 99))
+    env.queue(pulse(0, 4000, 1))
+    seen = await watch_to(env, (4000 >> 2) + 20)
+    assert window_rows(seen, 0) == [on_time_window(1000)]
+    assert pulse_rows(seen, 0) == [on_time_pulse(4000)]
+    limit = 1000 + 100 + 16
+    lane = LANE_ACQ0
+
+    # Passed by a little under 2^32 samples
+    near = 1 << 32
+    assert near - limit < 1 << 32 and not far_behind(near, limit) and not far_behind(near, 4000)
+    await env.move_timebase(near)
+    env.queue(window(0, 1040, 0b1))
+    env.queue(pulse(0, 3000, 1))
+    seen = await watch(env, 40)
+    assert [row[1:] for row in window_rows(seen, 0)] == [(1040, 31, 1, 1, 2047)], \
+        f"window inside the limit {window_rows(seen, 0)}"
+    assert not pulse_rows(seen, 0), f"pulse earlier than the last one played: {pulse_rows(seen, 0)}"
+    gaps_before = len(env.err_cycles.get(ERR_WINDOW_GAP, []))
+    lates_before = len(env.err_cycles.get(ERR_LATE, []))
+    assert gaps_before == 1, f"{gaps_before} WINDOW_GAP pulses, expected 1"
+
+    # The crossing, each window released three cycles after its write
+    edge = (2 << 32) >> 2
+    assert not far_behind(4 * (edge - 1), limit) and far_behind(4 * edge, limit)
+    await env.move_timebase(4 * (edge - 12))
+    releases = [edge - 1, edge, edge + 1]
+    times = [1050, 1060, 1070]
+    for release, time in zip(releases, times):
+        env.queue(window(0, time, 0b1), release - WRITE_LATENCY)
+    seen = await watch(env, 40)
+    rows = window_rows(seen, 0)
+    assert [row[1:5] for row in rows] == [(1050, 31, 1, 1), (1060, 31, 1, 1), (1070, 31, 1, 0)], \
+        f"windows around the crossing {rows}"
+    # Every window is late at release, which ERR.LATE shows a cycle later
+    late_cycles = env.err_cycles.get(ERR_LATE, [])[lates_before:]
+    assert late_cycles == [release + 1 for release in releases], f"LATE in cycles {late_cycles}"
+    gap_count = len(env.err_cycles.get(ERR_WINDOW_GAP, [])) - gaps_before
+    assert gap_count == 2, f"{gap_count} WINDOW_GAP pulses around the crossing, expected 2"
+    counts = await env.lane_counts()
+    want = [(0, 0)] * NUM_LANES
+    want[0] = (1, 0)
+    want[lane] = (4, 0)
+    assert counts == want, f"LANE_CNT {counts}, expected {want}"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")

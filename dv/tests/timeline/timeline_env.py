@@ -183,6 +183,31 @@ class TimelineEnv:
         for _ in range(cycles):
             await self.step()
 
+    async def move_timebase(self, value, settle=3):
+        """Put the timebase at ``value`` while the timeline idles, as if it had run there.
+
+        The value is deposited into the timebase register, so the next edge
+        steps from it. The real timebase passes through every value, so a
+        caller that skips a stretch where something happens (a remembered time
+        being forgotten, say) must stop inside it on the way. The checkers that
+        follow the timebase from edge to edge are told of the jump for the
+        edges that see it. Cycles are numbered from the new value on, and the
+        model, which knows nothing of the jump, must be off.
+        """
+        dut = self.dut
+        assert not self.use_model, "the model cannot follow a moved timebase"
+        assert not self.pending() and int(dut.timeline_empty.value), "timebase moved with events queued"
+        flags = [dut.u_timeline_chk.time_moved]
+        flags += [dut.g_lane[lane].u_queue.u_queue_formal_twin.time_moved for lane in range(NUM_LANES)]
+        for flag in flags:
+            flag.value = 1
+        dut.u_timebase.timebase_reg.value = value & TIME_MASK & ~3
+        await Timer(1, unit="ps")
+        self.cycle = None
+        await self.run(settle)
+        for flag in flags:
+            flag.value = 0
+
     async def drain(self, limit=4000):
         """Run until every event is written and the model is idle."""
         for _ in range(limit):
