@@ -102,6 +102,10 @@ class IssueEnv:
         """RUN in the next cycle; the cursor takes that cycle's timebase plus 96."""
         self._run = 1
 
+    def move_timebase(self, value):
+        """Let the timebase jump, so that the next cycle the testbench drives shows ``value``."""
+        self.timebase = (value - 4) & ((1 << 48) - 1)
+
     def send(self, entries):
         for entry in entries:
             if isinstance(entry, FifoEntry):

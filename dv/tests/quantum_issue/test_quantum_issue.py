@@ -14,8 +14,8 @@ import cocotb
 from issue_env import REBASE_SAMPLES, IssueEnv, compare_rebase, compare_steps, model_issue
 from rqc_model import asm
 from rqc_model.asm import OpEntry
-from rqc_model.isa import KIND_ADVANCE, KIND_HALT, KIND_MASK, KIND_OP, KIND_SHOT
-from rqc_model.issue import EV_WINDOW, TIME_MASK, QueueEvent, earlier
+from rqc_model.isa import KIND_ADVANCE, KIND_HALT, KIND_MASK, KIND_OP, KIND_SHOT, FifoEntry
+from rqc_model.issue import EV_WINDOW, TIME_MASK, Issue, QueueEvent, earlier
 
 # Simulated-time watchdog per test, well above the longest passing run
 WATCHDOG_US = 100
@@ -586,6 +586,215 @@ async def shot_boundary_across_wrap(dut):
         faults.append(f"marker times {[hex(time) for time in marker_times(env)]}, "
                       f"expected {[hex(time) for time in expected]}")
     assert not faults, "\n".join(faults)
+
+
+# Long idles
+# The testbench drives the timebase, so it jumps over an idle. Every jump
+# stops once where the cursor is left far behind, as the real timebase would.
+HALF_RANGE = 1 << 47
+FAR_LSB = 32
+
+
+def far_behind(now, time):
+    """The specification's rule: bits 47:32 of the timebase run 2 to 2^15 - 1 ahead of the time's."""
+    age = ((now >> FAR_LSB) - (time >> FAR_LSB)) & 0xFFFF
+    return 2 <= age < 1 << 15
+
+
+def rebase_tail(env, cursor_start):
+    """(count, cursor) values of REBASE from the RUN on."""
+    seen = [(value >> 48, value & TIME_MASK) for _, value in env.rebase_seen]
+    starts = [index for index, entry in enumerate(seen) if entry == (0, cursor_start)]
+    assert starts, f"REBASE never showed the RUN cursor {cursor_start:#x}"
+    return seen[starts[-1]:]
+
+
+async def first_shot(dut, base, seed):
+    """RUN with the timebase at base + 0x14 and a boundary left with it at base + 0x3C.
+
+    Credits are short until the cycle before, so the boundary waits for it.
+    """
+    env = IssueEnv(dut, make_table(), seed=seed, valid_prob=1.0, ready_prob=1.0, credits=0, reserve=4,
+                   timebase=(base + 0x10) & TIME_MASK)
+    await env.start()
+    leave = (base + 0x3C) & TIME_MASK
+
+    def credits_for_the_shot(env):
+        if env.timebase == (leave - 4) & TIME_MASK:
+            env.credits = 4
+
+    env.cycle_hook = credits_for_the_shot
+    env.run()
+    await env.cycles(2)
+    env.send([(KIND_SHOT, 0)])
+    await env.drain()
+    env.cycle_hook = None
+    assert env.run_timebase == (base + 0x14) & TIME_MASK, f"RUN with the timebase at {env.run_timebase:#x}"
+    assert env.rebase_times == [leave], f"boundary left with the timebase at {env.rebase_times}"
+    return env
+
+
+async def shot_after_long_idle(dut, base, stops, target, after_idle, seed):
+    """The issue's shot boundary case from ``base``: an idle through ``stops`` to ``target``, then a QSHOT.
+
+    ``after_idle`` entries come before the QSHOT, and a wait and an X90 on
+    qubit 0 after it. The boundary must move the cursor to the timebase + 192
+    of its cycle, since the cursor is behind it in absolute time, and the X90
+    must follow the new cursor. Returns a list of faults.
+    """
+    env = await first_shot(dut, base, seed)
+    start = (base + 0xD4) & TIME_MASK
+    cursor = (base + 0xFC) & TIME_MASK
+    faults = []
+    if env.cursor_start != start:
+        faults.append(f"CURSOR_START {env.cursor_start:#x}, expected {start:#x}")
+    assert any(far_behind(stop, cursor) for stop in stops)
+    for stop in stops:
+        env.move_timebase(stop)
+        await env.cycles(4)
+    env.move_timebase(target)
+    await env.cycles(1)
+    after = [(KIND_ADVANCE, 100), (KIND_OP, asm.operation(X90, mask=0x0001))]
+    env.send(after_idle + [(KIND_SHOT, 0)] + after)
+    await env.drain()
+    assert len(env.rebase_times) == 2, f"{len(env.rebase_times)} boundaries left, expected 2"
+    leave = env.rebase_times[1]
+    assert 0 <= (leave - target) % (1 << 48) < 4 * 50, f"second boundary left at {leave:#x}"
+    moved = (leave + REBASE_SAMPLES) & TIME_MASK
+    # The case needs a cursor that the order modulo 2^48 puts ahead of the new one
+    held = cursor + sum(data for kind, data in after_idle if kind == KIND_ADVANCE)
+    assert (moved - held) % (1 << 48) > HALF_RANGE
+
+    expected = [(0, start), (1, cursor), (2, moved)]
+    if rebase_tail(env, start) != expected:
+        faults.append(f"REBASE (count, cursor) {[(count, hex(value)) for count, value in rebase_tail(env, start)]}, "
+                      f"expected {[(count, hex(value)) for count, value in expected]}")
+
+    # Events: the RUN cursor up to the second QSHOT, then the moved cursor
+    def first_moves(issue, boundary):
+        if len(issue.shots) == 1:
+            issue.cursor = cursor
+
+    before = Issue(env.table, cursor=start, shot_hook=first_moves)
+    before.expand([FifoEntry(kind, data, 0, 0) for kind, data in [(KIND_SHOT, 0)] + after_idle + [(KIND_SHOT, 0)]])
+    later = Issue(env.table, cursor=moved)
+    later.expand([FifoEntry(kind, data, 0, 0) for kind, data in after])
+
+    class Both:
+        steps = before.steps + later.steps
+
+    faults += compare_steps(env, Both, "after the idle")
+    return faults
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def shot_boundary_after_long_idle(dut):
+    """A QSHOT after 2^47 + 4,096 samples with no quantum instruction moves the cursor up to the timebase.
+
+    RUN at 0x14 gives CURSOR_START 0xD4, and a QSHOT left at 0x3C moves the
+    cursor to 0xFC. The next QSHOT, near 0x8000_0000_1080, must move it to the
+    timebase + 192 of its cycle.
+    """
+    faults = await shot_after_long_idle(dut, 0, [0xFC + (1 << 33)], 0x3C + HALF_RANGE + 4096, [], seed=41)
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def shot_boundary_after_long_idle_and_wait(dut):
+    """The same with a QWAIT of 4,000 samples between the idle and the QSHOT."""
+    faults = await shot_after_long_idle(dut, 0, [0xFC + (1 << 33)], 0x3C + HALF_RANGE + 4096,
+                                        [(KIND_ADVANCE, 4000)], seed=43)
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def shot_boundary_after_long_idle_across_wrap(dut):
+    """The same with an idle that spans the wrap, from a quarter of the range below 2^48."""
+    base = (1 << 48) - (1 << 46)
+    stops = [base + 0xFC + (1 << 33), 1 << 32]
+    target = (base + 0x3C + HALF_RANGE + 4096) & TIME_MASK
+    faults = await shot_after_long_idle(dut, base, stops, target, [], seed=47)
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def shot_boundary_after_idle_of_almost_a_wrap(dut):
+    """The same with an idle about 2.6 seconds short of a full wrap of the timebase.
+
+    The cursor is left far behind and stays behind in absolute time, so the
+    boundary must move it, although modulo 2^48 it lies about 0xE000_0000
+    samples ahead of the timebase + 192.
+    """
+    base = 0xF000_0000
+    cursor = base + 0xFC
+    stops = [cursor + (1 << 33), cursor + HALF_RANGE + (1 << 33), 0xFFFF_0000_0000]
+    faults = await shot_after_long_idle(dut, base, stops, 0x1000_0000, [], seed=59)
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def shot_boundary_near_the_distance(dut):
+    """Cursors near the distance at which they are left far behind keep the plain rule.
+
+    A cursor that the timebase passed by a little under 2^32 samples is
+    behind, so the boundary moves it. One 2^33 samples or more ahead of the
+    timebase stays, and so does it once the timebase has come up to 2^32
+    samples short of it. A cursor 2^47 - 2^33 samples behind, left far behind
+    on the way, is moved. The rule before the mend gives the same in every
+    case, so these cases guard the limits of the new one.
+    """
+    env = await first_shot(dut, 0, seed=53)
+    op = asm.operation(X90, mask=0x0001)
+    boundaries = []
+
+    async def boundary(entries, timebase=None):
+        """Entries, a QSHOT, a wait of 100 and an X90, from ``timebase`` if given."""
+        if timebase is not None:
+            env.move_timebase(timebase)
+            await env.cycles(1)
+        env.send(entries + [(KIND_SHOT, 0), (KIND_ADVANCE, 100), (KIND_OP, op)])
+        await env.drain()
+        boundaries.append(entries)
+
+    # Passed by a little under 2^32 samples
+    cursor = 0xFC
+    near = cursor + (1 << 32) - 0x1000
+    assert not far_behind(near, cursor)
+    await boundary([], near)
+    cursor = env.rebase_times[-1] + REBASE_SAMPLES + 100
+
+    # Ahead by 2^33 samples and more, with the timebase where it is and then
+    # 2^32 samples short of it
+    wait = (1 << 32) - 1
+    await boundary([(KIND_ADVANCE, wait)] * 3)
+    cursor += 3 * wait
+    assert ((env.timebase >> FAR_LSB) - (cursor >> FAR_LSB)) & 0xFFFF >= 1 << 15
+    await boundary([], cursor - (1 << 32))
+    cursor += 200
+
+    # Just inside 2^47 behind, left far behind on the way
+    stop = cursor + 100 + (1 << 33)
+    assert far_behind(stop, cursor)
+    env.move_timebase(stop)
+    await env.cycles(4)
+    await boundary([], cursor + HALF_RANGE - (1 << 33))
+
+    faults, model = check_run_from(env, boundaries)
+    moved = [after != before for before, after in model.boundary_cursors]
+    if moved != [True, True, False, False, True]:
+        faults.append(f"boundaries moved the cursor as {moved}, expected [True, True, False, False, True]")
+    assert not faults, "\n".join(faults)
+
+
+def check_run_from(env, boundaries):
+    """Steps and REBASE of a run against the model, whose boundaries take the later cursor in absolute time."""
+    entries = [(KIND_SHOT, 0)]
+    for before in boundaries:
+        entries += before + [(KIND_SHOT, 0), (KIND_ADVANCE, 100), (KIND_OP, asm.operation(X90, mask=0x0001))]
+    model = model_issue(env, entries, env.cursor_start)
+    faults = compare_steps(env, model, "near the distance")
+    faults += compare_rebase(env, model, env.cursor_start, "near the distance")
+    return faults, model
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
