@@ -326,6 +326,18 @@ Quantum issue
      - ``quantum_issue: rebase_register``, ``rebase_across_run``
    * - One layer every six cycles, from fetch
      - ``quantum_issue: layer_rate``, ``cp_issue: layer_rate_from_fetch``
+   * - A shot boundary after a program has issued no quantum instruction
+       for 2^47 + 4,096 samples moves the cursor to the timebase + 192, also
+       with a QWAIT before the QSHOT, across the wrap, and after an idle a
+       few seconds short of a whole wrap
+     - ``quantum_issue: shot_boundary_after_long_idle``,
+       ``shot_boundary_after_long_idle_and_wait``,
+       ``shot_boundary_after_long_idle_across_wrap``,
+       ``shot_boundary_after_idle_of_almost_a_wrap``
+   * - A cursor a little under 2^32 samples behind the timebase, 2^32
+       samples or more ahead of it, or just inside 2^47 behind it is moved
+       or kept as the later of the cursor and the timebase + 192
+     - ``quantum_issue: shot_boundary_near_the_distance``
    * - Core reset and ``rst_n`` in traffic
      - ``quantum_issue: core_reset_under_traffic``,
        ``block_reset_under_traffic``
@@ -395,6 +407,15 @@ Timeline
      - ``timeline: test_core_reset_in_traffic``, ``test_rst_n_in_traffic``
    * - LATE_INFO holds the first late event
      - ``timeline: test_late_info_clear``
+   * - After an idle of more than 2^47 samples, also one that spans the
+       wrap, a tone's next windows run with no gap bit and a queue's next
+       pulses play, not late
+     - ``timeline: test_window_gap_after_long_idle``,
+       ``test_order_after_long_idle``, ``test_long_idle_across_wrap``
+   * - A tone keeps its window limit through the first cycle in which the
+       timebase leaves it far behind and forgets it in the next, as windows
+       over 2^32 samples late show
+     - ``timeline: test_limit_kept_until_far_behind``
    * - A clear in the cycle of an ERR.LATE pulse re-arms LATE_INFO for that
        event, a clear one cycle later does not
      - ``timeline: test_late_info_clear_meets_event``
