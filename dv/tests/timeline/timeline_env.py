@@ -34,6 +34,8 @@ ERR_SYNC_DONE = 13
 NUM_TONES = 32
 NUM_FLUX = 16
 CYCLE_SPAN = 1 << 46
+# Longest jump of a moved timebase, a quarter of its range
+LONGEST_JUMP = 1 << 46
 
 
 def field(value, low, width):
@@ -184,15 +186,15 @@ class TimelineEnv:
             await self.step()
 
     async def move_timebase(self, value, settle=3):
-        """Put the timebase at ``value`` while the timeline idles, as if it had run there.
+        """Move the timebase forward to ``value`` while the timeline idles, as if it had run there.
 
-        The value is deposited into the timebase register, so the next edge
-        steps from it. The real timebase passes through every value, so a
-        caller that skips a stretch where something happens (a remembered time
-        being forgotten, say) must stop inside it on the way. The checkers that
-        follow the timebase from edge to edge are told of the jump for the
-        edges that see it. Cycles are numbered from the new value on, and the
-        model, which knows nothing of the jump, must be off.
+        Each jump deposits a new value into the timebase register, so the next
+        edge steps from it. A jump covers at most 2^46 samples and is followed
+        by ``settle`` cycles, so every remembered time that the real timebase
+        would leave far behind on the way is seen in that range for a cycle
+        at least. The checkers that follow the timebase from edge to edge are
+        told of the jumps. Cycles are numbered from each new value on, and the
+        model, which knows nothing of the jumps, must be off.
         """
         dut = self.dut
         assert not self.use_model, "the model cannot follow a moved timebase"
@@ -201,10 +203,17 @@ class TimelineEnv:
         flags += [dut.g_lane[lane].u_queue.u_queue_formal_twin.time_moved for lane in range(NUM_LANES)]
         for flag in flags:
             flag.value = 1
-        dut.u_timebase.timebase_reg.value = value & TIME_MASK & ~3
-        await Timer(1, unit="ps")
-        self.cycle = None
-        await self.run(settle)
+        target = value & TIME_MASK & ~3
+        while True:
+            now = int(dut.u_timebase.timebase_reg.value.to_unsigned())
+            distance = (target - now) & TIME_MASK
+            jump = min(distance, LONGEST_JUMP)
+            dut.u_timebase.timebase_reg.value = (now + jump) & TIME_MASK
+            await Timer(1, unit="ps")
+            self.cycle = None
+            await self.run(settle)
+            if jump == distance:
+                break
         for flag in flags:
             flag.value = 0
 
