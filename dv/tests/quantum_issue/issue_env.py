@@ -16,12 +16,14 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from rqc_model.asm import OpEntry
 from rqc_model.timeline import REBASE_LEAD
 from rqc_model.isa import FifoEntry
-from rqc_model.issue import NUM_LANES, Issue, QueueEvent
+from rqc_model.issue import NUM_LANES, TIME_MASK, Issue, QueueEvent
 
 CLOCK_PS = 2780
 REBASE_SAMPLES = 4 * REBASE_LEAD
 ACQ_LANES = (22, 23)
 QUEUE_DEPTH = 32
+# Longest jump of a moved timebase, a quarter of its range
+LONGEST_JUMP = 1 << 46
 
 
 class IssueEnv:
@@ -41,6 +43,8 @@ class IssueEnv:
         self.initial_credits = credits
         self.reserve = reserve
         self.timebase = timebase
+        # Timebase driven in each cycle, from cycle 0 on
+        self.timebase_log = [timebase]
         self.cycle = 0
         self.to_send = []
         self.sent = 0
@@ -102,9 +106,25 @@ class IssueEnv:
         """RUN in the next cycle; the cursor takes that cycle's timebase plus 96."""
         self._run = 1
 
-    def move_timebase(self, value):
-        """Let the timebase jump, so that the next cycle the testbench drives shows ``value``."""
-        self.timebase = (value - 4) & ((1 << 48) - 1)
+    async def move_timebase(self, value, settle=3):
+        """Move the timebase forward to ``value``, as if issue had idled until then.
+
+        The real timebase steps one epoch of 2^32 samples in 2^30 cycles, so
+        issue sees a cursor fall behind it one epoch at a time. We jump at most
+        2^46 samples and then run ``settle`` cycles, which is enough for issue
+        to see every cursor that it must pull up in the range where it does.
+        The last jump lands on ``value``.
+        """
+        assert settle >= 2
+        target = value & TIME_MASK
+        while True:
+            now = (self.timebase + 4) & TIME_MASK
+            distance = (target - now) & TIME_MASK
+            jump = min(distance, LONGEST_JUMP)
+            self.timebase = (now + jump - 4) & TIME_MASK
+            await self.cycles(settle)
+            if jump == distance:
+                return
 
     def send(self, entries):
         for entry in entries:
@@ -119,8 +139,9 @@ class IssueEnv:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
-            self.timebase = (self.timebase + 4) & ((1 << 48) - 1)
+            self.timebase = (self.timebase + 4) & TIME_MASK
             dut.timebase.value = self.timebase
+            self.timebase_log.append(self.timebase)
             dut.run_pulse.value = self._run
             if self._run:
                 self.run_timebase = self.timebase

@@ -10,12 +10,13 @@ specification (at least the timebase plus 96 samples).
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from issue_env import REBASE_SAMPLES, IssueEnv, compare_rebase, compare_steps, model_issue
 from rqc_model import asm
 from rqc_model.asm import OpEntry
 from rqc_model.isa import KIND_ADVANCE, KIND_HALT, KIND_MASK, KIND_OP, KIND_SHOT, FifoEntry
-from rqc_model.issue import EV_WINDOW, TIME_MASK, Issue, QueueEvent, earlier
+from rqc_model.issue import EV_WINDOW, TIME_MASK, Issue, QueueEvent, earlier, later_time
 
 # Simulated-time watchdog per test, well above the longest passing run
 WATCHDOG_US = 100
@@ -589,24 +590,86 @@ async def shot_boundary_across_wrap(dut):
 
 
 # Long idles
-# The testbench drives the timebase, so it jumps over an idle. Every jump
-# stops once where the cursor is left far behind, as the real timebase would.
+# The testbench drives the timebase and moves it over an idle in jumps, as
+# move_timebase does. Expected cursors come from the specification's pull,
+# worked out over the timebase of every cycle the testbench drove.
 HALF_RANGE = 1 << 47
-FAR_LSB = 32
+HIGH_LSB = 32
+LOW_MASK = (1 << HIGH_LSB) - 1
 
 
-def far_behind(now, time):
-    """The specification's rule: bits 47:32 of the timebase run 2 to 2^15 - 1 ahead of the time's."""
-    age = ((now >> FAR_LSB) - (time >> FAR_LSB)) & 0xFFFF
-    return 2 <= age < 1 << 15
+def cursor_age(now, cursor):
+    """Bits 47:32 of the timebase less those of the cursor, modulo 2^16."""
+    return ((now >> HIGH_LSB) - (cursor >> HIGH_LSB)) & 0xFFFF
 
 
-def rebase_tail(env, cursor_start):
-    """(count, cursor) values of REBASE from the RUN on."""
-    seen = [(value >> 48, value & TIME_MASK) for _, value in env.rebase_seen]
-    starts = [index for index, entry in enumerate(seen) if entry == (0, cursor_start)]
-    assert starts, f"REBASE never showed the RUN cursor {cursor_start:#x}"
-    return seen[starts[-1]:]
+def pulled(cursor, timebases):
+    """The cursor after cycles with these timebases in which it takes no wait and meets no boundary.
+
+    In every cycle in which the timebase's bits 47:32 run 3 to 2^15 - 1
+    ahead of the cursor's, the cursor takes the timebase's bits minus 2 and
+    keeps its low 32 bits.
+    """
+    for now in timebases:
+        if 3 <= cursor_age(now, cursor) < 1 << 15:
+            cursor = (((now >> HIGH_LSB) - 2) & 0xFFFF) << HIGH_LSB | cursor & LOW_MASK
+    return cursor
+
+
+async def idle_to(env, target):
+    """Move the timebase to ``target``; returns the timebases driven on the way."""
+    mark = len(env.timebase_log)
+    await env.move_timebase(target)
+    return env.timebase_log[mark:]
+
+
+def model_parts(env, start, parts):
+    """The model's run of ``parts`` from the RUN cursor ``start``.
+
+    Each part is (idle, entries). The cursor is pulled over the timebases of
+    the idle before the part's entries, and a shot boundary moves it to the
+    later of it and the timebase + 192 of the cycle in which the testbench
+    saw issue leave the boundary. Every part must run within one epoch of
+    2^32 samples, so that no pull is due while its entries are taken.
+    """
+    rebases = list(env.rebase_times)
+    cursors = []
+
+    def hook(issue, boundary):
+        before = issue.cursor
+        index = len(issue.shots) - 1
+        if index < len(rebases):
+            issue.cursor = later_time(issue.cursor, (rebases[index] + REBASE_SAMPLES) & TIME_MASK)
+        cursors.append((before, issue.cursor))
+
+    model = Issue(env.table, cursor=start, credits=env.initial_credits, shot_hook=hook)
+    for idle, entries in parts:
+        model.cursor = pulled(model.cursor, idle)
+        model.expand([FifoEntry(kind, data, 0, 0) for kind, data in entries])
+    model.boundary_cursors = cursors
+    return model
+
+
+async def run_part(env, entries):
+    """Send ``entries`` and wait for issue to take them, all within one epoch of the timebase."""
+    mark = len(env.timebase_log)
+    env.send(entries)
+    await env.drain()
+    epochs = {now >> HIGH_LSB for now in env.timebase_log[mark:]}
+    assert len(epochs) == 1, "the timebase's bits 47:32 stepped while a part ran"
+
+
+def lag_faults(env, label):
+    """The last step's events must lie more than 2^32 and less than 2^34 samples behind its timebase."""
+    cycle, step = env.writes[-1]
+    now = env.timebase_log[cycle]
+    faults = []
+    for lane, value in sorted(step.items()):
+        time = QueueEvent.decode(lane, value).time
+        lag = (now - time) & TIME_MASK
+        if not (1 << HIGH_LSB) < lag < (1 << (HIGH_LSB + 2)):
+            faults.append(f"{label} lane {lane}: event at {time:#x} with the timebase at {now:#x}")
+    return faults
 
 
 async def first_shot(dut, base, seed):
@@ -634,13 +697,13 @@ async def first_shot(dut, base, seed):
     return env
 
 
-async def shot_after_long_idle(dut, base, stops, target, after_idle, seed):
-    """The issue's shot boundary case from ``base``: an idle through ``stops`` to ``target``, then a QSHOT.
+async def shot_after_long_idle(dut, base, target, after_idle, seed):
+    """The issue's shot boundary case from ``base``: an idle to ``target``, then a QSHOT.
 
     ``after_idle`` entries come before the QSHOT, and a wait and an X90 on
-    qubit 0 after it. The boundary must move the cursor to the timebase + 192
-    of its cycle, since the cursor is behind it in absolute time, and the X90
-    must follow the new cursor. Returns a list of faults.
+    qubit 0 after it. The QSHOT's markers carry the pulled cursor, the
+    boundary must move the cursor to the timebase + 192 of its cycle, and the
+    X90 must follow the new cursor. Returns a list of faults.
     """
     env = await first_shot(dut, base, seed)
     start = (base + 0xD4) & TIME_MASK
@@ -648,43 +711,39 @@ async def shot_after_long_idle(dut, base, stops, target, after_idle, seed):
     faults = []
     if env.cursor_start != start:
         faults.append(f"CURSOR_START {env.cursor_start:#x}, expected {start:#x}")
-    assert any(far_behind(stop, cursor) for stop in stops)
-    for stop in stops:
-        env.move_timebase(stop)
-        await env.cycles(4)
-    env.move_timebase(target)
-    await env.cycles(1)
+    idle = await idle_to(env, target)
     after = [(KIND_ADVANCE, 100), (KIND_OP, asm.operation(X90, mask=0x0001))]
-    env.send(after_idle + [(KIND_SHOT, 0)] + after)
-    await env.drain()
+    part = after_idle + [(KIND_SHOT, 0)] + after
+    await run_part(env, part)
     assert len(env.rebase_times) == 2, f"{len(env.rebase_times)} boundaries left, expected 2"
     leave = env.rebase_times[1]
     assert 0 <= (leave - target) % (1 << 48) < 4 * 50, f"second boundary left at {leave:#x}"
     moved = (leave + REBASE_SAMPLES) & TIME_MASK
-    # The case needs a cursor that the order modulo 2^48 puts ahead of the new one
-    held = cursor + sum(data for kind, data in after_idle if kind == KIND_ADVANCE)
-    assert (moved - held) % (1 << 48) > HALF_RANGE
 
+    # The case needs a cursor that, left where it was, the order modulo 2^48
+    # would put ahead of the new one
+    waits = sum(data for kind, data in after_idle if kind == KIND_ADVANCE)
+    assert (moved - (cursor + waits)) % (1 << 48) > HALF_RANGE
+    marker = (pulled(cursor, idle) + waits) & TIME_MASK
+    if marker_times(env) != [start, marker]:
+        faults.append(f"marker times {[hex(time) for time in marker_times(env)]}, "
+                      f"expected {[hex(start), hex(marker)]}")
     expected = [(0, start), (1, cursor), (2, moved)]
     if rebase_tail(env, start) != expected:
         faults.append(f"REBASE (count, cursor) {[(count, hex(value)) for count, value in rebase_tail(env, start)]}, "
                       f"expected {[(count, hex(value)) for count, value in expected]}")
 
-    # Events: the RUN cursor up to the second QSHOT, then the moved cursor
-    def first_moves(issue, boundary):
-        if len(issue.shots) == 1:
-            issue.cursor = cursor
-
-    before = Issue(env.table, cursor=start, shot_hook=first_moves)
-    before.expand([FifoEntry(kind, data, 0, 0) for kind, data in [(KIND_SHOT, 0)] + after_idle + [(KIND_SHOT, 0)]])
-    later = Issue(env.table, cursor=moved)
-    later.expand([FifoEntry(kind, data, 0, 0) for kind, data in after])
-
-    class Both:
-        steps = before.steps + later.steps
-
-    faults += compare_steps(env, Both, "after the idle")
+    model = model_parts(env, start, [([], [(KIND_SHOT, 0)]), (idle, part)])
+    faults += compare_steps(env, model, "after the idle")
     return faults
+
+
+def rebase_tail(env, cursor_start):
+    """(count, cursor) values of REBASE from the RUN on."""
+    seen = [(value >> 48, value & TIME_MASK) for _, value in env.rebase_seen]
+    starts = [index for index, entry in enumerate(seen) if entry == (0, cursor_start)]
+    assert starts, f"REBASE never showed the RUN cursor {cursor_start:#x}"
+    return seen[starts[-1]:]
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -695,15 +754,14 @@ async def shot_boundary_after_long_idle(dut):
     cursor to 0xFC. The next QSHOT, near 0x8000_0000_1080, must move it to the
     timebase + 192 of its cycle.
     """
-    faults = await shot_after_long_idle(dut, 0, [0xFC + (1 << 33)], 0x3C + HALF_RANGE + 4096, [], seed=41)
+    faults = await shot_after_long_idle(dut, 0, 0x3C + HALF_RANGE + 4096, [], seed=41)
     assert not faults, "\n".join(faults)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def shot_boundary_after_long_idle_and_wait(dut):
     """The same with a QWAIT of 4,000 samples between the idle and the QSHOT."""
-    faults = await shot_after_long_idle(dut, 0, [0xFC + (1 << 33)], 0x3C + HALF_RANGE + 4096,
-                                        [(KIND_ADVANCE, 4000)], seed=43)
+    faults = await shot_after_long_idle(dut, 0, 0x3C + HALF_RANGE + 4096, [(KIND_ADVANCE, 4000)], seed=43)
     assert not faults, "\n".join(faults)
 
 
@@ -711,9 +769,8 @@ async def shot_boundary_after_long_idle_and_wait(dut):
 async def shot_boundary_after_long_idle_across_wrap(dut):
     """The same with an idle that spans the wrap, from a quarter of the range below 2^48."""
     base = (1 << 48) - (1 << 46)
-    stops = [base + 0xFC + (1 << 33), 1 << 32]
     target = (base + 0x3C + HALF_RANGE + 4096) & TIME_MASK
-    faults = await shot_after_long_idle(dut, base, stops, target, [], seed=47)
+    faults = await shot_after_long_idle(dut, base, target, [], seed=47)
     assert not faults, "\n".join(faults)
 
 
@@ -721,46 +778,143 @@ async def shot_boundary_after_long_idle_across_wrap(dut):
 async def shot_boundary_after_idle_of_almost_a_wrap(dut):
     """The same with an idle about 2.6 seconds short of a full wrap of the timebase.
 
-    The cursor is left far behind and stays behind in absolute time, so the
-    boundary must move it, although modulo 2^48 it lies about 0xE000_0000
-    samples ahead of the timebase + 192.
+    Left where it was, the cursor would lie about 0xE000_0000 samples ahead
+    of the timebase + 192 modulo 2^48, so the boundary would keep it.
     """
-    base = 0xF000_0000
-    cursor = base + 0xFC
-    stops = [cursor + (1 << 33), cursor + HALF_RANGE + (1 << 33), 0xFFFF_0000_0000]
-    faults = await shot_after_long_idle(dut, base, stops, 0x1000_0000, [], seed=59)
+    faults = await shot_after_long_idle(dut, 0xF000_0000, 0x1000_0000, [], seed=59)
+    assert not faults, "\n".join(faults)
+
+
+async def op_after_long_idle(dut, base, target, seed):
+    """RUN, a wait and an X90, an idle to ``target``, then another wait and X90, with no QSHOT.
+
+    The second X90 must be placed at the pulled cursor, late and never ahead
+    of the timebase. Returns a list of faults.
+    """
+    env = IssueEnv(dut, make_table(), seed=seed, valid_prob=1.0, ready_prob=1.0,
+                   timebase=(base + 0x10) & TIME_MASK)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    start = (base + 0xD4) & TIME_MASK
+    faults = []
+    if env.cursor_start != start:
+        faults.append(f"CURSOR_START {env.cursor_start:#x}, expected {start:#x}")
+    part = [(KIND_ADVANCE, 100), (KIND_OP, asm.operation(X90, mask=0x0001))]
+    await run_part(env, part)
+    idle = await idle_to(env, target)
+    await run_part(env, part)
+
+    # The case needs a cursor that, left where it was, would lie ahead of the
+    # timebase in the order modulo 2^48
+    now = env.timebase_log[env.writes[-1][0]]
+    assert not earlier(start + 200, now)
+    model = model_parts(env, start, [([], part), (idle, part)])
+    faults += compare_steps(env, model, "after the idle")
+    faults += lag_faults(env, "after the idle")
+    return faults
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def cursor_pulled_after_long_idle(dut):
+    """An operation after 2^47 + 4,096 samples with no quantum instruction is placed at the pulled cursor."""
+    faults = await op_after_long_idle(dut, 0, 0x3C + HALF_RANGE + 4096, seed=61)
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def cursor_pulled_across_wrap(dut):
+    """The same with an idle that spans the wrap, from a quarter of the range below 2^48."""
+    base = (1 << 48) - (1 << 46)
+    faults = await op_after_long_idle(dut, base, (base + 0x3C + HALF_RANGE + 4096) & TIME_MASK, seed=67)
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def cursor_pull_meets_a_wait(dut):
+    """A wait taken in the cycle in which issue pulls the cursor up adds on top of the pull.
+
+    The cursor is pulled once with the timebase just below 2^34. Then a
+    stream of 40 waits, one a cycle, runs while the timebase crosses 2^34, so
+    that one of them meets the next pull. An X90 after them must lie at the
+    pulled cursor plus every wait.
+    """
+    env = IssueEnv(dut, make_table(), seed=71, valid_prob=1.0, ready_prob=1.0)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    start = (env.run_timebase + REBASE_SAMPLES) & TIME_MASK
+    op = asm.operation(X90, mask=0x0001)
+    first = [(KIND_ADVANCE, 100), (KIND_OP, op)]
+    await run_part(env, first)
+
+    crossing = 1 << 34
+    idle = await idle_to(env, crossing - 4 * 24)
+    cursor = pulled(start + 100, idle)
+    assert cursor_age(crossing, cursor) == 3, "the case needs a pull at the crossing"
+    waits = [(KIND_ADVANCE, 1 + index) for index in range(40)]
+
+    # Cycles in which issue takes a wait while the rule has a pull due
+    meetings = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cursor_now = int(dut.cursor_reg.value)
+            if int(dut.advance_go.value) and 3 <= cursor_age(env.timebase, cursor_now) < 1 << 15:
+                meetings.append(env.cycle)
+
+    watcher = cocotb.start_soon(watch())
+    env.send(waits + [(KIND_OP, op)])
+    await env.drain()
+    watcher.cancel()
+    assert meetings, "no wait was taken in the cycle of a pull"
+    dut._log.info(f"waits taken with a pull due in cycles {meetings}")
+
+    # The pull sets bits 47:32 alone and no wait carries into them, so the
+    # X90 lies at the crossing's pull of the cursor plus every wait
+    last = pulled(cursor, [crossing])
+    assert (last & LOW_MASK) + sum(data for _, data in waits) <= LOW_MASK
+    model = model_parts(env, start, [([], first), (idle + [crossing], waits + [(KIND_OP, op)])])
+    faults = []
+    if env.cursor_start != start:
+        faults.append(f"CURSOR_START {env.cursor_start:#x}, expected {start:#x}")
+    faults += compare_steps(env, model, "pull with a wait")
+    faults += lag_faults(env, "pull with a wait")
     assert not faults, "\n".join(faults)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def shot_boundary_near_the_distance(dut):
-    """Cursors near the distance at which they are left far behind keep the plain rule.
+    """Cursors near the distance at which issue pulls them up.
 
-    A cursor that the timebase passed by a little under 2^32 samples is
-    behind, so the boundary moves it. One 2^33 samples or more ahead of the
-    timebase stays, and so does it once the timebase has come up to 2^32
-    samples short of it. A cursor 2^47 - 2^33 samples behind, left far behind
-    on the way, is moved. The rule before the mend gives the same in every
-    case, so these cases guard the limits of the new one.
+    A cursor that the timebase passed by a little under 2^32 samples, with
+    the timebase's bits 47:32 one ahead of its own, is not pulled and is
+    behind, so the boundary moves it. One 2^33 samples or more
+    ahead of the timebase stays, and so does it once the timebase has come up
+    to 2^32 samples short of it. With the timebase's bits 47:32 two ahead of
+    the cursor's, the cursor is not pulled, and with them three ahead it is.
+    Either is behind, so the boundary moves it. A cursor 2^47 - 2^33 samples
+    behind, pulled on the way, is moved too. The QSHOT's markers carry the
+    cursor as it was pulled or not.
     """
     env = await first_shot(dut, 0, seed=53)
     op = asm.operation(X90, mask=0x0001)
-    boundaries = []
+    parts = [([], [(KIND_SHOT, 0)])]
 
     async def boundary(entries, timebase=None):
         """Entries, a QSHOT, a wait of 100 and an X90, from ``timebase`` if given."""
-        if timebase is not None:
-            env.move_timebase(timebase)
-            await env.cycles(1)
-        env.send(entries + [(KIND_SHOT, 0), (KIND_ADVANCE, 100), (KIND_OP, op)])
-        await env.drain()
-        boundaries.append(entries)
+        idle = [] if timebase is None else await idle_to(env, timebase)
+        part = entries + [(KIND_SHOT, 0), (KIND_ADVANCE, 100), (KIND_OP, op)]
+        await run_part(env, part)
+        parts.append((idle, part))
+        return idle
 
-    # Passed by a little under 2^32 samples
+    # Passed by a little under 2^32 samples, with bits 47:32 one ahead
     cursor = 0xFC
-    near = cursor + (1 << 32) - 0x1000
-    assert not far_behind(near, cursor)
-    await boundary([], near)
+    idle = await boundary([], 1 << 32)
+    assert cursor_age(idle[-1], cursor) == 1 and pulled(cursor, idle) == cursor
     cursor = env.rebase_times[-1] + REBASE_SAMPLES + 100
 
     # Ahead by 2^33 samples and more, with the timebase where it is and then
@@ -768,33 +922,31 @@ async def shot_boundary_near_the_distance(dut):
     wait = (1 << 32) - 1
     await boundary([(KIND_ADVANCE, wait)] * 3)
     cursor += 3 * wait
-    assert ((env.timebase >> FAR_LSB) - (cursor >> FAR_LSB)) & 0xFFFF >= 1 << 15
-    await boundary([], cursor - (1 << 32))
+    assert cursor_age(env.timebase, cursor) >= 1 << 15
+    idle = await boundary([], cursor - (1 << 32))
+    assert pulled(cursor, idle) == cursor
     cursor += 200
 
-    # Just inside 2^47 behind, left far behind on the way
-    stop = cursor + 100 + (1 << 33)
-    assert far_behind(stop, cursor)
-    env.move_timebase(stop)
-    await env.cycles(4)
-    await boundary([], cursor + HALF_RANGE - (1 << 33))
+    # Bits 47:32 two ahead, then three ahead
+    idle = await boundary([], (((cursor >> HIGH_LSB) + 2) << HIGH_LSB) + 0x1000)
+    assert cursor_age(idle[-1], cursor) == 2 and pulled(cursor, idle) == cursor
+    cursor = env.rebase_times[-1] + REBASE_SAMPLES + 100
+    idle = await boundary([], (((cursor >> HIGH_LSB) + 3) << HIGH_LSB) + 0x1000)
+    assert cursor_age(idle[-1], cursor) == 3 and pulled(cursor, idle) == cursor + (1 << HIGH_LSB)
+    cursor = env.rebase_times[-1] + REBASE_SAMPLES + 100
 
-    faults, model = check_run_from(env, boundaries)
-    moved = [after != before for before, after in model.boundary_cursors]
-    if moved != [True, True, False, False, True]:
-        faults.append(f"boundaries moved the cursor as {moved}, expected [True, True, False, False, True]")
-    assert not faults, "\n".join(faults)
+    # Just inside 2^47 behind, pulled on the way
+    idle = await boundary([], cursor + HALF_RANGE - (1 << 33))
+    assert pulled(cursor, idle) != cursor
 
-
-def check_run_from(env, boundaries):
-    """Steps and REBASE of a run against the model, whose boundaries take the later cursor in absolute time."""
-    entries = [(KIND_SHOT, 0)]
-    for before in boundaries:
-        entries += before + [(KIND_SHOT, 0), (KIND_ADVANCE, 100), (KIND_OP, asm.operation(X90, mask=0x0001))]
-    model = model_issue(env, entries, env.cursor_start)
+    model = model_parts(env, 0xD4, parts)
     faults = compare_steps(env, model, "near the distance")
-    faults += compare_rebase(env, model, env.cursor_start, "near the distance")
-    return faults, model
+    faults += compare_rebase(env, model, 0xD4, "near the distance")
+    moved = [after != before for before, after in model.boundary_cursors]
+    want = [True, True, False, False, True, True, True]
+    if moved != want:
+        faults.append(f"boundaries moved the cursor as {moved}, expected {want}")
+    assert not faults, "\n".join(faults)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
