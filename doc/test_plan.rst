@@ -327,16 +327,25 @@ Quantum issue
    * - One layer every six cycles, from fetch
      - ``quantum_issue: layer_rate``, ``cp_issue: layer_rate_from_fetch``
    * - A shot boundary after a program has issued no quantum instruction
-       for 2^47 + 4,096 samples moves the cursor to the timebase + 192, also
-       with a QWAIT before the QSHOT, across the wrap, and after an idle a
-       few seconds short of a whole wrap
+       for 2^47 + 4,096 samples writes its markers at the pulled cursor and
+       moves the cursor to the timebase + 192, also with a QWAIT before the
+       QSHOT, across the wrap, and after an idle a few seconds short of a
+       whole wrap
      - ``quantum_issue: shot_boundary_after_long_idle``,
        ``shot_boundary_after_long_idle_and_wait``,
        ``shot_boundary_after_long_idle_across_wrap``,
        ``shot_boundary_after_idle_of_almost_a_wrap``
+   * - With no shot boundary, an operation after an idle of 2^47 + 4,096
+       samples, also across the wrap, is placed at the pulled cursor, more
+       than 2^32 and less than 2^34 samples behind the timebase, and a wait
+       taken in the cycle of a pull adds on top of it
+     - ``quantum_issue: cursor_pulled_after_long_idle``,
+       ``cursor_pulled_across_wrap``, ``cursor_pull_meets_a_wait``
    * - A cursor a little under 2^32 samples behind the timebase, 2^32
-       samples or more ahead of it, or just inside 2^47 behind it is moved
-       or kept as the later of the cursor and the timebase + 192
+       samples or more ahead of it, or with the timebase's bits 47:32 two
+       ahead of its own is not pulled, while one with them three ahead or
+       one just inside 2^47 behind is. A shot boundary moves or keeps each
+       as the later of the cursor and the timebase + 192
      - ``quantum_issue: shot_boundary_near_the_distance``
    * - Core reset and ``rst_n`` in traffic
      - ``quantum_issue: core_reset_under_traffic``,
