@@ -44,16 +44,20 @@ behind in a cycle in which bits 47:32 of the timebase, taken modulo 2^16, run
 2 to 2^15 - 1 ahead of its own bits 47:32. That first happens between 2^32
 and 2^33 samples (3 to 6 seconds) after the timebase passed it. From the next
 cycle on, the queue has no earlier event and the tone no earlier window, as
-after a SYNC. The cursor is pulled up instead. In every cycle in which the
-timebase's bits 47:32 run 3 to 2^15 - 1 ahead of the cursor's, issue sets the
-cursor's bits 47:32 to the timebase's minus 2 and keeps its low 32 bits,
-before it adds a wait of that cycle. The cursor is then still more than 2^32
-samples behind, so the events placed at it are late and a shot boundary
-moves it. A RUN held behind the old program's entries (see Shots and
-commits) loads CURSOR_START in the same pulled form once that has been left
-far behind, and CURSOR_START itself keeps its value. An idle of any length
-thus leaves these orders right for every event whose time lies within 2^46
-samples (about 13.6 hours) of the timebase.
+after a SYNC.
+
+The cursor is pulled up instead. In every cycle in which the timebase's bits
+47:32 run 3 to 2^15 - 1 ahead of the cursor's, issue sets the cursor's bits
+47:32 to the timebase's minus 2 and keeps its low 32 bits. A wait taken in
+that cycle adds to the pulled cursor, and an operation taken in that cycle
+still gets the cursor from before the pull. The cursor is then still more
+than 2^32 samples behind, so the events placed at it are late and a shot
+boundary moves it. A RUN held behind the old program's entries (see Shots
+and commits) loads the cursor in the same pulled form when, in any cycle of
+the hold up to the load, the timebase's bits 47:32 run 3 to 2^15 - 1 ahead of
+those of CURSOR_START. CURSOR_START itself keeps its value. An idle of any
+length thus leaves these orders right for every event whose time lies within
+2^46 samples (about 13.6 hours) of the timebase.
 
 Reset domains
 ~~~~~~~~~~~~~
