@@ -8,6 +8,7 @@ specification (at least the timebase plus 96 samples).
 """
 
 import random
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
@@ -623,7 +624,7 @@ async def idle_to(env, target):
     return env.timebase_log[mark:]
 
 
-def model_parts(env, start, parts):
+def model_parts(env, start, parts, first_shot=0):
     """The model's run of ``parts`` from the RUN cursor ``start``.
 
     Each part is (idle, entries). The cursor is pulled over the timebases of
@@ -631,8 +632,9 @@ def model_parts(env, start, parts):
     later of it and the timebase + 192 of the cycle in which the testbench
     saw issue leave the boundary. Every part must run within one epoch of
     2^32 samples, so that no pull is due while its entries are taken.
+    ``first_shot`` is the number of boundaries left before these parts.
     """
-    rebases = list(env.rebase_times)
+    rebases = list(env.rebase_times[first_shot:])
     cursors = []
 
     def hook(issue, boundary):
@@ -946,6 +948,152 @@ async def shot_boundary_near_the_distance(dut):
     want = [True, True, False, False, True, True, True]
     if moved != want:
         faults.append(f"boundaries moved the cursor as {moved}, expected {want}")
+    assert not faults, "\n".join(faults)
+
+
+# Held RUN
+# A RUN waits behind the running program's boundary while that waits for
+# record credits, and the new program's entries wait in the FIFO. Once the
+# boundary leaves, issue loads CURSOR_START, in the pulled form if it was left
+# far behind during the hold.
+def held_start(start, timebases):
+    """The cursor a held RUN loads after a hold over ``timebases``, the last being the load cycle's."""
+    if any(2 <= cursor_age(now, start) < 1 << 15 for now in timebases):
+        return (((timebases[-1] >> HIGH_LSB) - 2) & 0xFFFF) << HIGH_LSB | start & LOW_MASK
+    return start
+
+
+async def held_run(env, old_cursor, distance, label):
+    """A RUN held behind an old boundary while the timebase moves to CURSOR_START + ``distance``.
+
+    The running program, at ``old_cursor``, leaves a QSHOT waiting for record
+    credits. The RUN comes, the new program's bundle of an X90 on qubit 0
+    with no wait and its QSHOT wait behind it, and the timebase moves on.
+    Then credits are freed. Returns the faults, the age of CURSOR_START when
+    the old boundary left, and the cursor after the new QSHOT.
+    """
+    dut = env.dut
+    since = len(env.timebase_log)
+    env.credits = 0
+    env.send([(KIND_SHOT, 0)])
+    await env.cycles(20)
+    assert int(dut.issue_at_shot.value), f"{label}: the old boundary was not held"
+
+    env.cursor_start = None
+    env._run_seen = False
+    env.run()
+    await env.cycles(2)
+    start = (env.run_timebase + REBASE_SAMPLES) & TIME_MASK
+    faults = []
+    if env.cursor_start != start:
+        faults.append(f"{label}: CURSOR_START {env.cursor_start:#x}, expected {start:#x}")
+    new_entries = [(KIND_ADVANCE, 0), (KIND_OP, asm.operation(X90, mask=0x0001)), (KIND_SHOT, 0)]
+    env.send(new_entries)
+    held_writes = len(env.writes)
+    await idle_to(env, start + distance)
+    if len(env.writes) != held_writes:
+        faults.append(f"{label}: the new program wrote a step while the RUN was held")
+    if int(dut.rebase.value) != start:
+        faults.append(f"{label}: REBASE {int(dut.rebase.value):#x} while the RUN was held, expected {start:#x}")
+
+    # Cursor of every cycle, by timebase
+    cursors = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cursors.append((env.timebase, int(dut.cursor_reg.value)))
+
+    watcher = cocotb.start_soon(watch())
+    await env.cycles(1)
+    first_shot = len(env.rebase_times)
+    env.credits = 4
+    await env.drain()
+    watcher.cancel()
+    assert len(env.rebase_times) == first_shot + 2, f"{label}: {len(env.rebase_times) - first_shot} boundaries left"
+
+    log = env.timebase_log
+    leave, new_leave = env.rebase_times[first_shot:]
+    leave_cycle = log.index(leave)
+    assert len({now >> HIGH_LSB for now in log[leave_cycle:]}) == 1, \
+        f"{label}: the timebase's bits 47:32 stepped after the old boundary left"
+
+    # The old boundary moves the old cursor, pulled over the hold. The load
+    # comes after it, within the same epoch, and the new QSHOT moves the
+    # loaded cursor.
+    old_moved = later_time(pulled(old_cursor, log[since:leave_cycle]), (leave + REBASE_SAMPLES) & TIME_MASK)
+    loaded = held_start(start, log[log.index(env.run_timebase):leave_cycle + 1])
+    new_moved = later_time(loaded, (new_leave + REBASE_SAMPLES) & TIME_MASK)
+    dut._log.info(f"{label}: CURSOR_START {start:#x}, {cursor_age(leave, start)} epochs behind at the load, "
+                  f"expected cursor {loaded:#x}")
+    values = []
+    for now, cursor in cursors[[now for now, _ in cursors].index(leave) + 1:]:
+        if not values or cursor != values[-1]:
+            values.append(cursor)
+    if values != [old_moved, loaded, new_moved]:
+        faults.append(f"{label}: cursor after the old boundary {[hex(value) for value in values]}, "
+                      f"expected {[hex(old_moved), hex(loaded), hex(new_moved)]}")
+
+    model = model_parts(env, loaded, [([], new_entries)], first_shot=first_shot + 1)
+    faults += compare_steps(SimpleNamespace(writes=env.writes[held_writes:]), model, label)
+    for cycle, step in env.writes[held_writes:]:
+        for lane, value in sorted(step.items()):
+            lag = (log[cycle] - QueueEvent.decode(lane, value).time) & TIME_MASK
+            if not (1 << HIGH_LSB) < lag < (1 << (HIGH_LSB + 2)):
+                faults.append(f"{label}: lane {lane} event {lag:#x} samples behind the timebase")
+    if int(dut.cursor_start.value) != start:
+        faults.append(f"{label}: CURSOR_START {int(dut.cursor_start.value):#x} after the load, expected {start:#x}")
+    expected = [(0, start), (1, new_moved)]
+    if rebase_tail(env, start) != expected:
+        faults.append(f"{label}: REBASE (count, cursor) "
+                      f"{[(count, hex(value)) for count, value in rebase_tail(env, start)]}, "
+                      f"expected {[(count, hex(value)) for count, value in expected]}")
+    return faults, cursor_age(leave, start), new_moved
+
+
+async def held_runs(dut, distances, seed):
+    """Held RUNs in turn, each with its CURSOR_START + distance; returns the faults and the ages at the loads."""
+    env = IssueEnv(dut, make_table(), seed=seed, valid_prob=1.0, ready_prob=1.0, credits=4, reserve=4)
+    await env.start()
+    env.run()
+    await env.cycles(2)
+    cursor = env.cursor_start
+    faults = []
+    ages = []
+    for distance in distances:
+        found, age, cursor = await held_run(env, cursor, distance, f"hold of {distance:#x}")
+        faults += found
+        ages.append(age)
+    return faults, ages
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def run_loaded_after_long_hold(dut):
+    """A RUN held for 2^47 + 4,096 samples behind an old boundary loads CURSOR_START in its pulled form.
+
+    At the load CURSOR_START is 2^15 epochs behind, which only the hold has
+    seen left far behind. The X90 of the new program is late, and its QSHOT
+    moves the cursor to the timebase + 192.
+    """
+    faults, ages = await held_runs(dut, [HALF_RANGE + 4096], seed=73)
+    assert ages == [1 << 15], f"CURSOR_START {ages} epochs behind at the load, the case needs 2^15"
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def run_loaded_after_hold_of_epochs(dut):
+    """Held RUNs that end with CURSOR_START 3 and 2^15 - 1 epochs behind load it in its pulled form."""
+    faults, ages = await held_runs(dut, [(3 << HIGH_LSB) + 4096, (0x7FFF << HIGH_LSB) + 4096], seed=79)
+    assert ages == [3, 0x7FFF], f"CURSOR_START {ages} epochs behind at the loads, the case needs [3, 0x7fff]"
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def run_loaded_after_short_hold(dut):
+    """Held RUNs that end with CURSOR_START one and two epochs behind load it as it is."""
+    faults, ages = await held_runs(dut, [(1 << HIGH_LSB) + 4096, (2 << HIGH_LSB) + 4096], seed=83)
+    assert ages == [1, 2], f"CURSOR_START {ages} epochs behind at the loads, the case needs [1, 2]"
     assert not faults, "\n".join(faults)
 
 
