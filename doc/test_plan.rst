@@ -347,6 +347,14 @@ Quantum issue
        one just inside 2^47 behind is. A shot boundary moves or keeps each
        as the later of the cursor and the timebase + 192
      - ``quantum_issue: shot_boundary_near_the_distance``
+   * - A RUN held behind an old boundary that waits for record credits,
+       while the timebase moves on, loads CURSOR_START in its pulled form
+       after a hold of 2^47 + 4,096 samples and with CURSOR_START 3 or
+       2^15 - 1 epochs behind, and as it is with it one or two epochs behind.
+       CURSOR_START keeps its value, the new program's X90 is late, and its
+       QSHOT moves the cursor to the timebase + 192 with REBASE count 1
+     - ``quantum_issue: run_loaded_after_long_hold``,
+       ``run_loaded_after_hold_of_epochs``, ``run_loaded_after_short_hold``
    * - Core reset and ``rst_n`` in traffic
      - ``quantum_issue: core_reset_under_traffic``,
        ``block_reset_under_traffic``
@@ -393,7 +401,7 @@ Quantum issue
      - A cursor left far behind pulled up near the timebase
    * - ``cp_issue_held_start_pulled``
      - A held RUN that loads a CURSOR_START left 2^47 samples or more behind
-       in its pulled form
+       in its pulled form (``quantum_issue: run_loaded_after_long_hold``)
 
 Timeline
 --------
