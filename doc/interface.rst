@@ -1682,7 +1682,9 @@ REBASE unchanged, so after a RUN REBASE shows only the new program's
 boundaries (count 1 for its first QSHOT). Issue loads the cursor with
 CURSOR_START only when the last old entry and boundary have left, and the new
 program's entries wait in the FIFO until then. Their times are counted from
-CURSOR_START whatever the wait was, so a long wait can make them late. A host
+CURSOR_START whatever the wait was, so a long wait can make them late, and a
+wait of seconds loads CURSOR_START in the pulled form of Clock, reset and
+time. A host
 that wants no such wait starts the next program only after DRAINED is set.
 
 A commit copies the shadow calibration to the active copy: the registers at
