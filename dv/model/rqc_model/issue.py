@@ -98,6 +98,16 @@ def unwrap(time, reference):
     return reference + time_diff(time, reference)
 
 
+def left_far_behind(timebase, time):
+    """True in a cycle whose timebase has left a remembered time far behind.
+
+    Bits 47:32 of the timebase run 2 to 2^15 - 1 ahead of the time's, modulo
+    2^16. From the next cycle on the time no longer counts.
+    """
+    ahead = (((timebase & TIME_MASK) >> 32) - ((time & TIME_MASK) >> 32)) & 0xFFFF
+    return 2 <= ahead < 1 << 15
+
+
 @dataclass
 class QueueEvent:
     """A queue entry plus where it came from.

@@ -16,7 +16,7 @@ from .issue import (
     earlier,
     global_tone,
     lane_kind,
-    later_time,
+    left_far_behind,
     mask_bits,
     tone_qubit,
     unwrap,
@@ -136,6 +136,11 @@ class Timeline:
 
     With ``room_after_leave`` an arm slot that empties in a cycle can take a
     release in the same cycle.
+
+    A queue's last released time and a readout tone's window limit are
+    forgotten at the end of a cycle whose timebase has left them far behind,
+    unless a release or window of that cycle sets them anew. ``move`` jumps
+    the timebase, as a testbench does that deposits a new value.
     """
 
     def __init__(self, write_latency=1, room_after_leave=False, strict_depth=True):
@@ -171,10 +176,21 @@ class Timeline:
         """Queues, arm stages and the presentation register all empty."""
         return not any(self.queues) and not any(self.arm) and not self.pending
 
+    def move(self, cycle):
+        """The timebase jumps, and the next step is ``cycle``.
+
+        Arm stages and lane inputs hold absolute cycles, so they must be empty.
+        """
+        if any(self.arm) or self.pending:
+            raise ValueError(f"timebase moved to cycle {cycle} with events in the arm stages")
+        self.cycle = cycle - 1
+
     def step(self, cycle, results):
         if self.cycle is not None and cycle != self.cycle + 1:
             raise ValueError(f"step {cycle} after step {self.cycle}")
         self.cycle = cycle
+        forgotten = self._left_behind(4 * cycle)
+        self._set_now = set()
 
         leaving = []
         self._left_now = [0] * NUM_LANES
@@ -191,7 +207,20 @@ class Timeline:
             self._release(cycle, lane)
             self._check_depth(cycle, lane)
 
+        for kind, index in forgotten - self._set_now:
+            if kind == "lane":
+                self.last_time[index] = None
+            else:
+                self.window_limit[index] = None
         return self.pending.pop(cycle, LaneInputs(cycle))
+
+    def _left_behind(self, timebase):
+        """Remembered times that the timebase of this cycle has left far behind."""
+        lanes = {("lane", lane) for lane, time in enumerate(self.last_time)
+                 if time is not None and left_far_behind(timebase, time)}
+        tones = {("tone", qubit) for qubit, time in enumerate(self.window_limit)
+                 if time is not None and left_far_behind(timebase, time)}
+        return lanes | tones
 
     def _release(self, cycle, lane):
         queue = self.queues[lane]
@@ -213,6 +242,7 @@ class Timeline:
             previous = self.last_time[lane]
             late = cycle > due - MIN_LEAD or (previous is not None and earlier(event.time, previous))
         self.last_time[lane] = event.time
+        self._set_now.add(("lane", lane))
         leave = max(due - ENTRY_LEAD, cycle + 1)
         if event.type == EV_MARKER and self.arm[lane]:
             # A marker never passes an event queued before it, even one with a later time
@@ -336,7 +366,9 @@ class Timeline:
             if gap:
                 self.reports.append(Report("WINDOW_GAP", cycle, lane, qubit, event.time))
             free = (event.time + length + WINDOW_GAP) & TIME_MASK
-            self.window_limit[qubit] = free if limit is None else later_time(limit, free)
+            if limit is None or earlier(limit, free):
+                self.window_limit[qubit] = free
+                self._set_now.add(("tone", qubit))
             shown = last_cycle + RESULT_LATENCY
             if item.late or gap:
                 previous = self.window_shown[qubit]

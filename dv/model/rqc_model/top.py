@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 from . import dsp, flux_bus
 from .device import drive_area
-from .isa import Core, HALT_ILLEGAL, HALT_SPAD
+from .isa import KIND_OP, Core, HALT_ILLEGAL, HALT_SPAD
 from .issue import (
     EV_MARKER,
     EV_WINDOW,
@@ -221,13 +221,25 @@ class Expectation:
     pulse_starts: list = field(default_factory=list)
     filter_settling: list = field(default_factory=list)
     commit_faults: list = field(default_factory=list)
+    moves: list = field(default_factory=list)
+
+    def offset(self, cycle):
+        """Index of ``cycle`` in the DAC streams, across any moves of the timebase."""
+        start, index = self.first_cycle, 0
+        bound = None
+        for moved_index, moved_cycle in self.moves:
+            if cycle < moved_cycle:
+                bound = moved_index
+                break
+            start, index = moved_cycle, moved_index
+        offset = index + cycle - start
+        if offset < index or (bound is not None and offset >= bound) or offset >= len(self.filter_settling):
+            raise IndexError(f"cycle {cycle} outside the modelled run")
+        return offset
 
     def settling(self, cycle):
         """Channels whose filter is not settled in ``cycle``, by the DAC word of that cycle."""
-        offset = cycle - self.first_cycle
-        if not 0 <= offset < len(self.filter_settling):
-            raise IndexError(f"cycle {cycle} outside the modelled run")
-        return self.filter_settling[offset]
+        return self.filter_settling[self.offset(cycle)]
 
     def settling_register(self, cycle):
         """FILTER_SETTLING as a read served in ``cycle`` returns it."""
@@ -235,10 +247,7 @@ class Expectation:
 
     def dac_word(self, kind, index, cycle):
         stream = {"xy": self.dac_xy, "ro": self.dac_ro, "flux": self.dac_flux}[kind][index]
-        offset = cycle - self.first_cycle
-        if not 0 <= offset < len(stream):
-            raise IndexError(f"cycle {cycle} outside the modelled run")
-        return stream[offset]
+        return stream[self.offset(cycle)]
 
 
 class TopModel:
@@ -262,7 +271,13 @@ class TopModel:
     for it, and the model takes that value. A boundary without a reported
     value is placed at the lower bound and listed as uncertain whenever that
     bound moves the cursor. ``rebase_faults`` lists reported values that no
-    rebase allowed by the specification can give.
+    rebase allowed by the specification can give. The cursor is pulled up
+    behind the timebase as the specification says, judged at the lower bound
+    of the cycle in which issue takes each entry, which gives the same upper
+    bits unless the timebase's bits 47:32 step in between.
+
+    A testbench that deposits a new timebase gives each move to
+    ``move_timebase`` before the model reaches it.
     """
 
     def __init__(self, setup, adc=None, sync_cycle=0, observer=None, rebase=None, tight_margin=TIGHT_MARGIN):
@@ -361,11 +376,16 @@ class TopModel:
         self.last_write = None
         self.earliest = None
         self.anchor = None
+        self.pulled_to = None
+        self.resume = None
+        self.moves = {}
+        self.moved = []
+        self.path = []
 
     # Run
 
     def run(self, cursor_start, end_cycle=None, tail=16, max_cycles=200_000, credits=RECORD_DEPTH, rebase=None,
-            stop_after=None):
+            stop_after=None, resume=None):
         """Run the program from RUN to the drained block and return the Expectation.
 
         A later call is a new RUN of the same block, after ``load`` and with
@@ -374,11 +394,16 @@ class TopModel:
         do in the block across HALT and RUN. ``credits`` is the free record
         count at RUN, and ``rebase`` replaces the reported cursors for this
         run. With ``stop_after`` a STOP leaves only that many of the run's
-        quantum entries to issue.
+        quantum entries to issue. ``resume`` is (pc, cycle) of a program that
+        waits for the host: the entries from its first one made at ``pc`` on
+        are handed to issue no earlier than ``cycle``, and the setup's
+        scratchpad already holds the word the host writes.
         """
         run_cycle = (unwrap(cursor_start, 4 * self.cycle) - 4 * REBASE_LEAD) >> 2
         if run_cycle < self.cycle:
             raise ValueError("RUN before the cycle the model has reached")
+        self.pulled_to = run_cycle
+        self.resume = resume
         if rebase is not None:
             self.rebase = dict(rebase)
         if self.issue is None:
@@ -398,11 +423,12 @@ class TopModel:
             del self.core.fifo[first + stop_after :]
         self._push_entries(len(self.core.fifo))
 
-        limit = self.cycle + max_cycles
+        # Steps rather than cycles, since the timebase can move
+        limit = len(self.filter_settling) + max_cycles
         while end_cycle is None or self.cycle <= end_cycle:
             if end_cycle is None and self.idle_cycles >= tail and self.timeline.idle():
                 break
-            if self.cycle > limit:
+            if len(self.filter_settling) > limit:
                 raise RuntimeError("the modelled block never drained")
             self.step()
 
@@ -445,6 +471,7 @@ class TopModel:
             pulse_starts=list(self.pulse_starts),
             filter_settling=self.filter_settling,
             commit_faults=list(self.commit_faults),
+            moves=list(self.moved),
         )
 
     def load(self, setup):
@@ -602,13 +629,36 @@ class TopModel:
         while self.cycle < cycle:
             self.step()
 
+    def move_timebase(self, cycle, new_cycle):
+        """A testbench moves the timebase: the cycle that would read ``cycle`` reads ``new_cycle``.
+
+        Cycles count on from ``new_cycle``, and a move across the wrap keeps
+        counting up. The lanes keep their phase, as the accumulators never
+        see the timebase. The arm stages must be empty then.
+        """
+        if new_cycle <= cycle or cycle < self.cycle:
+            raise ValueError(f"timebase move from cycle {cycle} to {new_cycle} in cycle {self.cycle}")
+        self.moves[cycle] = new_cycle
+        self.path = sorted(self.path + [(cycle, new_cycle)])
+        self._move()
+
+    def _move(self):
+        new_cycle = self.moves.pop(self.cycle, None)
+        if new_cycle is None:
+            return
+        self.timeline.move(new_cycle)
+        if self.muted_results or self.commits or self.waiting_copies:
+            raise ValueError(f"timebase moved in cycle {self.cycle} with results or commits pending")
+        self.moved.append((len(self.filter_settling), new_cycle))
+        self.cycle = new_cycle
+
     # Issue
 
     def _fetch_result(self, qubit, position, max_cycles=1_000_000):
         self._push_entries(position)
-        limit = self.cycle + max_cycles
+        limit = len(self.filter_settling) + max_cycles
         while self.completed[qubit] & 0xFF != self.issue.issued[qubit]:
-            if self.cycle > limit:
+            if len(self.filter_settling) > limit:
                 raise RuntimeError(f"FMR of qubit {qubit} never completes")
             self.step()
         fetch = self.core.fifo[position - 1].slot if position else 0
@@ -619,9 +669,15 @@ class TopModel:
         while self.pushed < count:
             entry = self.core.fifo[self.pushed]
             self.pushed += 1
+            if self.resume is not None and entry.pc == self.resume[0]:
+                self.anchor = (max(self.resume[1], self.anchor[0]), entry.slot)
+                self.resume = None
             earliest = self.anchor[0] + max(entry.slot - self.anchor[1], 0) + ISSUE_MIN_LATENCY
             earliest = max(earliest, self.cycle)
             self.earliest = earliest
+            taken = earliest if self.last_write is None else max(earliest, self.last_write + 1)
+            # An operation taken in the cycle of a pull gets the cursor from before it
+            self._pull_cursor(taken - 1 if entry.kind == KIND_OP else taken)
             reported = len(self.issue.reports)
             steps = self.issue.push(entry)
             for report in self.issue.reports[reported:]:
@@ -639,6 +695,33 @@ class TopModel:
                     due = unwrap(event.time, 4 * cycle) >> 2
                     if event.type != EV_MARKER and due - MIN_LEAD - self.tight_margin < cycle + 1 <= due - MIN_LEAD:
                         self.tight.append((cycle, event))
+
+    def _pull_cursor(self, cycle):
+        """Pull the cursor up as issue does in every cycle from the last one judged to ``cycle``."""
+        if cycle <= self.pulled_to:
+            return
+        for high in self._timebase_highs(self.pulled_to + 1, cycle):
+            ahead = (high - (self.issue.cursor >> 32)) & 0xFFFF
+            if 3 <= ahead < 1 << 15:
+                self.issue.cursor = ((high - 2) & 0xFFFF) << 32 | self.issue.cursor & 0xFFFF_FFFF
+        self.pulled_to = cycle
+
+    def _timebase_highs(self, first, last):
+        """Bits 47:32 of the timebase, in the order the cycles from ``first`` to ``last`` show them."""
+        spans = []
+        for old, new in self.path:
+            if old < first:
+                first = max(first, new)
+                continue
+            if old > last:
+                break
+            spans.append((first, old - 1))
+            first = new
+        spans.append((first, last))
+        for start, end in spans:
+            if start <= end:
+                for high in range(start >> 30, (end >> 30) + 1):
+                    yield high & 0xFFFF
 
     def _count_shots(self, event):
         """A window belongs to the shot of the next marker written to its queue, whatever its time."""
@@ -660,7 +743,9 @@ class TopModel:
         if number in self.rebase:
             reported = self.rebase[number]
             moved = reported != issue.cursor
-            if earlier(reported, later_time(issue.cursor, floor)) or (moved and reported & 3):
+            # Against each bound alone too, since a reported value 2^47 or more behind orders as ahead
+            if earlier(reported, later_time(issue.cursor, floor)) or earlier(reported, issue.cursor) \
+                    or earlier(reported, floor) or (moved and reported & 3):
                 self.rebase_faults.append((number, reported, issue.cursor, floor))
             else:
                 issue.cursor = reported
@@ -777,6 +862,7 @@ class TopModel:
 
         self.idle_cycles = 0 if busy else self.idle_cycles + 1
         self.cycle += 1
+        self._move()
 
     def _tone_inputs(self, inputs, base, count, lane):
         pulses = {}
