@@ -1270,6 +1270,32 @@ Top level
        at once, REBASE counts it, the pulse plays at the model's sample and
        the block is HALTED and DRAINED within 2,000 cycles
      - ``top_time_reserve: record_reserve_33``, ``record_reserve_63``
+   * - Qubit 3 measured twice, the block left halted while the timebase
+       moves on by 30 hours of samples with no reset or SYNC, then measured
+       four times: every later window runs with no gap or late flag, and the
+       DAC words, results, records, lane counts and ERR match the model
+     - ``top_idle: windows_after_thirty_hours``
+   * - Two pulses on XY qubit 0, then one about 2^47 + 8,192 samples after
+       the second on the same queue: it plays at its sample, with no late
+       count, ERR.LATE or LATE_INFO
+     - ``top_idle: pulse_after_half_the_range``
+   * - A QSHOT, then a loop that polls the scratchpad while the timebase
+       moves on to 2^47 + 4,096 samples past the cursor, then the host's
+       write, a QSHOT and a pulse: REBASE shows count 2 and the timebase +
+       192 of a cycle after the write, the pulse plays 40 samples later, the
+       shot closes and the block drains
+     - ``top_idle: shot_boundary_after_a_long_poll``
+   * - The same with a window on qubit 3 after the second boundary, whose
+       result the program fetches and stores, after a poll of 2^46 + 4,096
+       and of 2^47 + 4,096 samples: the markers that the boundary writes at
+       the pulled cursor pass, the window runs, and REBASE, the result, the
+       record, the stored word and SHOT_COUNT match the model
+     - ``top_idle: measurement_after_a_poll_of_a_quarter_range``,
+       ``measurement_after_a_long_poll``
+   * - Pulses and windows near 0xA000_0000_0000, then again past the wrap
+       near 0x4000_0000_0000, more than 2^47 samples later: all of them play
+       as queued
+     - ``top_idle: idle_across_the_wrap``
 
 The wrap tests SYNC to an epoch just below 2^48 and RUN right after it, so
 where the wrap falls among the events depends on the cycle in which the RUN
@@ -1280,6 +1306,22 @@ lies from the epoch, and then SYNCs again with the epoch moved by that
 distance. The model orders every pair of times by their difference taken
 as a signed 48-bit number, and its own tests of the wrap and of the record
 reserve clamp run in ``make test-model``.
+
+The idle tests stand in for hours of real time by moving the timebase. The
+bench deposits a new value into the timebase register between two clock
+edges, and the next edge counts on from it. In a real run the timebase
+passes through every value, so an idle is split into jumps of at most 2^46
+samples, and the bench stays 16 cycles after each. A jump then never passes
+over the range in which a remembered time is left far behind, where the
+queues and tones forget it and issue pulls its cursor up. Over the two edges
+that see a deposit the bench sets ``time_moved`` in the timeline checker and
+in every queue's twin, which otherwise assert that the timebase steps by
+four. The model takes the same moves (``TopModel.move_timebase``). A program
+that polls the scratchpad hands its later entries to issue no earlier than
+the host's write, which the model takes as their earliest cycle. The model's
+own tests of the far-behind rule and the cursor's pull, with the upper bits
+one, two and three ahead, an idle past 2^47 samples and one across the wrap,
+run in ``make test-model``.
 
 Two of the meet tests take their reference cycle from inside the block,
 because the specification gives no cycle at the pins for it.
