@@ -762,7 +762,8 @@ Review of the built block
 
 A later review worked cases through the built block and its checkers
 against the specification, and found three faults of the RTL and two of
-the bound checkers.
+the bound checkers. A look at long idles found a fourth fault of the RTL,
+the last row.
 
 .. list-table::
    :header-rows: 1
@@ -809,3 +810,17 @@ the bound checkers.
      - Every check that looks back across an edge also needs that edge to
        have been out of reset.
      - ``top_edges``: the two one-edge ``rst_n`` cases; ``top_edges_core``
+   * - A program measures qubit 3 and halts, and the block idles 30 hours
+       with no reset or SYNC: every later window of that tone is muted by
+       the gap, the next pulse of an idle queue is late by the order rule,
+       and a program that polls for 2^47 samples keeps its cursor, so its
+       events wait about 27 hours. The signed 48-bit order of a remembered
+       time turns round once it lies 2^47 samples behind.
+     - High
+     - A queue's last released time and a tone's window limit are
+       forgotten once the timebase has left them far behind, and the cursor,
+       and the start of a held RUN, are pulled up to stay within 2^34
+       samples behind the timebase.
+     - ``top_idle``: all six cases; ``timeline``: the four long-idle tests;
+       ``quantum_issue``: the long-idle, pull and held RUN tests; the queue
+       proof with forgetting

@@ -95,7 +95,12 @@ not a release yet:
   above 32 acts as 32 instead of holding every shot boundary. The bound
   checkers count AXI handshakes with the values the rising edge samples and
   no longer compare across a reset one edge long. The specification settles
-  twelve points it left false or open.
+  twelve points it left false or open. A queue's last released time and a
+  readout tone's window limit are forgotten once the timebase has left them
+  more than 2^32 samples behind, and the cursor (with the start of a RUN
+  held behind old entries) is pulled up to within 2^34 samples behind the
+  timebase, so an idle of any length, past 2^47 samples and across the wrap
+  included, leaves events and windows to play as queued.
 
 ## Features
 
