@@ -98,14 +98,26 @@ def unwrap(time, reference):
     return reference + time_diff(time, reference)
 
 
-def left_far_behind(timebase, time):
+def left_far_behind(timebase, time, least=2):
     """True in a cycle whose timebase has left a remembered time far behind.
 
-    Bits 47:32 of the timebase run 2 to 2^15 - 1 ahead of the time's, modulo
-    2^16. From the next cycle on the time no longer counts.
+    Bits 47:32 of the timebase run ``least`` to 2^15 - 1 ahead of the time's,
+    modulo 2^16. From the next cycle on the time no longer counts. Issue pulls
+    the cursor up from ``least`` = 3.
     """
     ahead = (((timebase & TIME_MASK) >> 32) - ((time & TIME_MASK) >> 32)) & 0xFFFF
-    return 2 <= ahead < 1 << 15
+    return least <= ahead < 1 << 15
+
+
+# A testbench that stands in for a long idle moves the timebase in hops of at
+# most a quarter of its range, so every remembered time passes through the
+# range in which it is left far behind, as with the real timebase.
+TIMEBASE_HOP = 1 << 46
+
+
+def next_hop(now, target):
+    """The next timebase value on the way from ``now`` forward to ``target``."""
+    return (now + min((target - now) & TIME_MASK, TIMEBASE_HOP)) & TIME_MASK
 
 
 @dataclass

@@ -18,6 +18,7 @@ from .issue import (
     TIME_MASK,
     earlier,
     later_time,
+    left_far_behind,
     mask_bits,
     tone_qubit,
     unwrap,
@@ -701,8 +702,7 @@ class TopModel:
         if cycle <= self.pulled_to:
             return
         for high in self._timebase_highs(self.pulled_to + 1, cycle):
-            ahead = (high - (self.issue.cursor >> 32)) & 0xFFFF
-            if 3 <= ahead < 1 << 15:
+            if left_far_behind(high << 32, self.issue.cursor, least=3):
                 self.issue.cursor = ((high - 2) & 0xFFFF) << 32 | self.issue.cursor & 0xFFFF_FFFF
         self.pulled_to = cycle
 

@@ -3,8 +3,9 @@ import pytest
 import programs
 from rqc_model import asm
 from rqc_model.issue import EV_PULSE, EV_WINDOW, TIME_MASK, QueueEvent, left_far_behind
-from rqc_model.timeline import REBASE_LEAD, Timeline
+from rqc_model.timeline import REBASE_LEAD
 from rqc_model.top import TopModel
+from test_time_wrap import run_phases
 
 HALF = 1 << 47
 WRAP = 1 << 48
@@ -16,28 +17,6 @@ def pulse(time, lane=0):
 
 def window(time, length=100, lane=22, tones=1):
     return QueueEvent(lane=lane, time=time & TIME_MASK, type=EV_WINDOW, tones=tones, win_len=length - 1)
-
-
-def run_phases(phases, timeline=None):
-    """Step a timeline through phases of (first cycle, cycle count, writes).
-
-    Cycles count up across the wrap. Between phases the timebase moves to the
-    next phase's first cycle, as a testbench deposit does.
-    """
-    timeline = timeline or Timeline()
-    presented = {}
-    for first, count, writes in phases:
-        if timeline.cycle is not None:
-            timeline.move(first)
-        pending = sorted(writes, key=lambda item: item[0])
-        for cycle in range(first, first + count):
-            while pending and pending[0][0] == cycle:
-                timeline.write(*pending.pop(0))
-            inputs = timeline.step(cycle, [0] * 16)
-            if not inputs.empty():
-                presented[cycle] = inputs
-        assert not pending
-    return timeline, presented
 
 
 def lead_in(time, lead=40):

@@ -19,18 +19,31 @@ def window(time, length=201, lane=22):
     return QueueEvent(lane=lane, time=time & TIME_MASK, type=EV_WINDOW, tones=1, win_len=length - 1)
 
 
+def run_phases(phases, timeline=None):
+    """Step a timeline through phases of (first cycle, cycle count, writes).
+
+    Cycles count up across the wrap. Between phases the timebase moves to the
+    next phase's first cycle, as a testbench deposit does.
+    """
+    timeline = timeline or Timeline()
+    presented = {}
+    for first, count, writes in phases:
+        if timeline.cycle is not None:
+            timeline.move(first)
+        pending = sorted(writes, key=lambda item: item[0])
+        for cycle in range(first, first + count):
+            while pending and pending[0][0] == cycle:
+                timeline.write(*pending.pop(0))
+            inputs = timeline.step(cycle, [0] * 16)
+            if not inputs.empty():
+                presented[cycle] = inputs
+        assert not pending
+    return timeline, presented
+
+
 def run_from(first_cycle, writes, cycles):
     """Step a timeline from ``first_cycle``; writes are (cycle, event)."""
-    timeline = Timeline()
-    presented = {}
-    pending = sorted(writes, key=lambda item: item[0])
-    for cycle in range(first_cycle, first_cycle + cycles):
-        while pending and pending[0][0] == cycle:
-            timeline.write(*pending.pop(0))
-        inputs = timeline.step(cycle, [0] * 16)
-        if not inputs.empty():
-            presented[cycle] = inputs
-    return timeline, presented
+    return run_phases([(first_cycle, cycles, writes)])
 
 
 def test_signed_difference_orders_across_the_wrap():

@@ -16,14 +16,12 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from rqc_model.asm import OpEntry
 from rqc_model.timeline import REBASE_LEAD
 from rqc_model.isa import FifoEntry
-from rqc_model.issue import NUM_LANES, TIME_MASK, Issue, QueueEvent
+from rqc_model.issue import NUM_LANES, TIME_MASK, Issue, QueueEvent, next_hop
 
 CLOCK_PS = 2780
 REBASE_SAMPLES = 4 * REBASE_LEAD
 ACQ_LANES = (22, 23)
 QUEUE_DEPTH = 32
-# Longest jump of a moved timebase, a quarter of its range
-LONGEST_JUMP = 1 << 46
 
 
 class IssueEnv:
@@ -118,12 +116,10 @@ class IssueEnv:
         assert settle >= 2
         target = value & TIME_MASK
         while True:
-            now = (self.timebase + 4) & TIME_MASK
-            distance = (target - now) & TIME_MASK
-            jump = min(distance, LONGEST_JUMP)
-            self.timebase = (now + jump - 4) & TIME_MASK
+            stop = next_hop((self.timebase + 4) & TIME_MASK, target)
+            self.timebase = (stop - 4) & TIME_MASK
             await self.cycles(settle)
-            if jump == distance:
+            if stop == target:
                 return
 
     def send(self, entries):

@@ -18,6 +18,7 @@ from rqc_model.issue import (
     TIME_MASK,
     QueueEvent,
     lane_kind,
+    next_hop,
 )
 from rqc_model.timeline import LANE_LEAD, LaneInputs, PulseInput, Timeline, WindowInput
 
@@ -34,8 +35,6 @@ ERR_SYNC_DONE = 13
 NUM_TONES = 32
 NUM_FLUX = 16
 CYCLE_SPAN = 1 << 46
-# Longest jump of a moved timebase, a quarter of its range
-LONGEST_JUMP = 1 << 46
 
 
 def field(value, low, width):
@@ -205,14 +204,12 @@ class TimelineEnv:
             flag.value = 1
         target = value & TIME_MASK & ~3
         while True:
-            now = int(dut.u_timebase.timebase_reg.value.to_unsigned())
-            distance = (target - now) & TIME_MASK
-            jump = min(distance, LONGEST_JUMP)
-            dut.u_timebase.timebase_reg.value = (now + jump) & TIME_MASK
+            stop = next_hop(int(dut.u_timebase.timebase_reg.value.to_unsigned()), target)
+            dut.u_timebase.timebase_reg.value = stop
             await Timer(1, unit="ps")
             self.cycle = None
             await self.run(settle)
-            if jump == distance:
+            if stop == target:
                 break
         for flag in flags:
             flag.value = 0

@@ -18,7 +18,7 @@ from test_top_review import EPOCH, ConstantAdc, calibration  # noqa: E402
 from time_bench import TimeBlock, pulse_envelope  # noqa: E402
 from rqc_model import asm, dsp  # noqa: E402
 from rqc_model.asm import OpEntry  # noqa: E402
-from rqc_model.issue import TIME_MASK, unwrap  # noqa: E402
+from rqc_model.issue import TIME_MASK, TIMEBASE_HOP, unwrap  # noqa: E402
 from rqc_model.top import Setup, TopModel  # noqa: E402
 
 HALF = 1 << 47
@@ -26,8 +26,6 @@ HALF = 1 << 47
 DONE_CYCLES = 3000
 # 30 hours at 1.44 GS/s
 THIRTY_HOURS = 30 * 3600 * 1_440_000_000
-# Each jump of an idle lands in the range where every remembered time is left far behind
-JUMP = 1 << 46
 JUMP_CYCLES = 16
 
 LANES = 24
@@ -147,8 +145,8 @@ class IdleBlock(TimeBlock):
         await self.check_timebase()
         if target <= self.now() + 4 * JUMP_CYCLES:
             raise ValueError(f"target 0x{target:x} is not ahead of the timebase")
-        while target - self.now() > JUMP:
-            await self.bench.move_timebase(self.now() + JUMP)
+        while target - self.now() > TIMEBASE_HOP:
+            await self.bench.move_timebase(self.now() + TIMEBASE_HOP)
             await ClockCycles(self.dut.clk, JUMP_CYCLES)
         await self.bench.move_timebase(target & ~3)
         await self.check_timebase()
