@@ -51,6 +51,9 @@ class IssueEnv:
         self._op_fresh = False
         self._run = 0
         self._run_seen = False
+        self._jump = None
+        self.run_cycle = None
+        self.idle_seen = False
         self.copy_busy = 0
         self.commit_pending = 0
         self.writes = []
@@ -103,6 +106,26 @@ class IssueEnv:
     def run(self):
         """RUN in the next cycle; the cursor takes that cycle's timebase plus 96."""
         self._run = 1
+        self.run_timebase = None
+        self.cursor_start = None
+        self._run_seen = False
+
+    def jump_timebase(self, value):
+        """Load the timebase with ``value`` in the next cycle, as an honoured SYNC does.
+
+        A RUN asked for in the same step lands in the same cycle.
+        """
+        self._jump = value & TIME_MASK
+
+    def drained(self):
+        """True when a SYNC judged in the cycle just sampled would be honoured.
+
+        Every entry is taken, issue is idle, the queues are empty and no RUN
+        took effect in this cycle or the one before.
+        """
+        return (self.sent == len(self.to_send) and not self._valid and self.idle_seen
+                and not any(self.occupancy)
+                and (self.run_cycle is None or self.cycle - self.run_cycle >= 2))
 
     async def move_timebase(self, value, settle=3):
         """Move the timebase forward to ``value``, as if issue had idled until then.
@@ -132,15 +155,24 @@ class IssueEnv:
     async def _cycle_loop(self):
         dut = self.dut
         rng = self.rng
+        drained = False
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
-            self.timebase = (self.timebase + 4) & TIME_MASK
+            if self._jump is None:
+                self.timebase = (self.timebase + 4) & TIME_MASK
+            else:
+                # A SYNC judged in the cycle before loads the timebase now
+                if not drained:
+                    raise AssertionError(f"cycle {self.cycle}: timebase jump while the block is not drained")
+                self.timebase = self._jump
+                self._jump = None
             dut.timebase.value = self.timebase
             self.timebase_log.append(self.timebase)
             dut.run_pulse.value = self._run
             if self._run:
                 self.run_timebase = self.timebase
+                self.run_cycle = self.cycle
             self._run = 0
 
             # Producer: hold an offered entry until it is taken
@@ -185,6 +217,7 @@ class IssueEnv:
             await ReadOnly()
             self._sample(ready)
             self._queues(release)
+            drained = self.drained()
 
     def _queues(self, release):
         """Take this cycle's releases off the queues and register their ready."""
@@ -203,6 +236,7 @@ class IssueEnv:
         if self._valid and int(dut.s_qi_ready.value):
             self.sent += 1
             self._valid = 0
+        self.idle_seen = bool(int(dut.issue_idle.value))
         self._op_fresh = bool(int(dut.op_rd_en.value))
         if self._op_fresh:
             self._op_data = self.table[int(dut.op_rd_addr.value)]
@@ -284,6 +318,14 @@ class IssueEnv:
                 if int(self.dut.issue_idle.value):
                     return
         raise AssertionError(f"issue not idle after {limit} cycles ({self.sent}/{len(self.to_send)} sent)")
+
+    async def wait_drained(self, limit=2000):
+        """Wait until a SYNC would be honoured."""
+        for _ in range(limit):
+            if self.drained():
+                return
+            await FallingEdge(self.dut.clk)
+        raise AssertionError(f"block not drained after {limit} cycles")
 
     def issued_counts(self):
         value = int(self.dut.issued_count.value)

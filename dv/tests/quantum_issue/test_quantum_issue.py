@@ -1115,3 +1115,226 @@ async def record_reserve_above_credits(dut):
     if len(env.rebase_times) != 2:
         faults.append(f"{len(env.rebase_times)} boundaries left, expected 2")
     assert not faults, "\n".join(faults)
+
+
+# Honoured SYNCs
+# A SYNC is honoured only while the block is drained and the core is not
+# running, and it loads the timebase with any 48-bit value. The testbench
+# stands for one with jump_timebase, which checks that issue is idle, every
+# entry is taken, the queues are empty and no RUN took effect in the judging
+# cycle or the one before. A RUN may take effect in the first cycle of the new
+# timebase or later. One in the cycle before the jump is left out, because
+# DRAINED is low from a RUN's cycle on, so the SYNC would be ignored.
+class CursorLog:
+    """Timebase, cursor and RUN pulse of every cycle, read just before the rising edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.entries = []
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            self.entries.append((int(dut.timebase.value), int(dut.cursor_reg.value), int(dut.run_pulse.value)))
+
+
+class CursorFollow:
+    """The cursor of every idle cycle against the pull of the specification.
+
+    ``start`` takes the cursor that the model left after a program. ``check``
+    then walks the cycles logged since, up to and including a RUN pulse,
+    after which the cursor belongs to the next program.
+    """
+
+    def __init__(self, log):
+        self.log = log
+        self.cursor = None
+        self.position = 0
+        self.faults = []
+        self.pulls = 0
+
+    def start(self, cursor):
+        self.cursor = cursor
+        self.position = len(self.log.entries)
+
+    def check(self, label):
+        if self.cursor is None:
+            return
+        for now, seen, run_pulse in self.log.entries[self.position:]:
+            self.position += 1
+            if seen != self.cursor:
+                self.faults.append(f"{label}: cursor {seen:#x} with the timebase at {now:#x}, "
+                                   f"expected {self.cursor:#x}")
+                self.cursor = seen
+            if run_pulse:
+                self.cursor = None
+                return
+            before = self.cursor
+            self.cursor = pulled(self.cursor, [now])
+            self.pulls += self.cursor != before
+
+
+async def play(env, follow, entries, label):
+    """A RUN, asked for already, and its program.
+
+    Checks CURSOR_START and the queue writes against the model, and leaves
+    ``follow`` at the model's cursor after the program. ``entries`` can be a
+    function of CURSOR_START, for a case that needs the waits to land the
+    cursor on a chosen time.
+    """
+    mark = len(env.writes)
+    await env.cycles(2)
+    follow.check(f"{label}, before the RUN")
+    start = (env.run_timebase + REBASE_SAMPLES) & TIME_MASK
+    if env.cursor_start != start:
+        follow.faults.append(f"{label}: CURSOR_START {env.cursor_start}, expected {start:#x}")
+    if callable(entries):
+        entries = entries(start)
+    env.send(entries)
+    await env.drain()
+    model = model_parts(env, start, [([], entries)])
+    follow.faults += compare_steps(SimpleNamespace(writes=env.writes[mark:]), model, label)
+    follow.start(model.cursor)
+    return model.cursor
+
+
+def short_program(rng, bundles=2):
+    entries = []
+    for _ in range(bundles):
+        entries.append((KIND_ADVANCE, rng.randrange(100, 400)))
+        entries.append((KIND_OP, asm.operation(rng.choice([X90, H, CZ, Z90]), mask=1 << rng.randrange(16))))
+    return entries + [(KIND_HALT, 0)]
+
+
+async def sync_to(env, follow, target, label, settle=3):
+    """Jump the timebase to ``target`` once drained, sit ``settle`` cycles and check the cursor."""
+    await env.wait_drained()
+    env.jump_timebase(target)
+    await env.cycles(settle)
+    follow.check(label)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def cursor_pulled_after_syncs_move_the_timebase_back(dut):
+    """Two SYNCs move the timebase back, and issue pulls the cursor in the first cycle of the second.
+
+    A program from EPOCH 0xD670_0000_0000 leaves the cursor at
+    0xD670_0000_02BA. A SYNC to 0x9000_0000_0000 puts the timebase's bits
+    47:32 0xB990 ahead of the cursor's, so nothing is pulled. A SYNC to
+    0x1D70_0000_0000 puts them 0x4700 ahead, so the cursor becomes
+    0x1D6E_0000_02BA. A RUN then plays its program as queued.
+    """
+    epoch = 0xD670_0000_0000
+    left = epoch + 0x2BA
+    first_wait = 300
+    env = IssueEnv(dut, make_table(), seed=89, valid_prob=1.0, ready_prob=1.0, timebase=epoch)
+    await env.start()
+    log = CursorLog(dut)
+    follow = CursorFollow(log)
+    env.run()
+    cursor = await play(env, follow, lambda start: [
+        (KIND_ADVANCE, first_wait), (KIND_OP, asm.operation(X90, mask=0x0001)),
+        (KIND_ADVANCE, left - start - first_wait), (KIND_OP, asm.operation(X90, mask=0x0010)),
+        (KIND_HALT, 0)], "first program")
+    assert cursor == left, f"the first program left the model's cursor at {cursor:#x}"
+
+    mark = len(log.entries)
+    await sync_to(env, follow, 0x9000_0000_0000, "SYNC to 0x9000_0000_0000")
+    await sync_to(env, follow, 0x1D70_0000_0000, "SYNC to 0x1D70_0000_0000")
+    seen = log.entries[mark:]
+    first = [now for now, _, _ in seen].index(0x1D70_0000_0000)
+    cursors = [cursor for _, cursor, _ in seen[first:first + 2]]
+    if cursors != [left, 0x1D6E_0000_02BA]:
+        follow.faults.append(f"cursor {[hex(value) for value in cursors]} in the first two cycles of the "
+                             f"second SYNC, expected {[hex(left), '0x1d6e000002ba']}")
+
+    env.run()
+    await play(env, follow, short_program(random.Random(89)), "program after the SYNCs")
+    await env.cycles(4)
+    follow.check("after the last program")
+    assert not follow.faults, "\n".join(follow.faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def random_syncs(dut):
+    """SYNCs to random 48-bit times and to chosen distances from the cursor, with RUNs among them.
+
+    After every jump the cursor of each cycle must follow the pull of the
+    specification, and every program must play at its CURSOR_START.
+    """
+    rng = random.Random(97)
+    env = IssueEnv(dut, make_table(), seed=97, ready_prob=0.9)
+    await env.start()
+    log = CursorLog(dut)
+    follow = CursorFollow(log)
+    env.run()
+    await play(env, follow, short_program(rng), "first program")
+
+    async def jump(target, label):
+        await sync_to(env, follow, target & TIME_MASK, label, settle=rng.randrange(2, 7))
+
+    # Random times, with a RUN after every eighth
+    for index in range(40):
+        await jump(rng.getrandbits(46) << 2, f"random SYNC {index}")
+        if index % 8 == 7:
+            env.run()
+            await play(env, follow, short_program(rng), f"program after random SYNC {index}")
+
+    def edge(ahead, low, want_pull, label):
+        """A target whose bits 47:32 run ``ahead`` of the cursor's, with low 32 bits ``low``."""
+        cursor = follow.cursor
+        target = (((cursor >> HIGH_LSB) + ahead) & 0xFFFF) << HIGH_LSB | low
+        assert (pulled(cursor, [target]) != cursor) == want_pull, f"{label}: the case needs another cursor"
+        return target, (target - cursor) & TIME_MASK
+
+    # Bits 47:32 run 2, 3, 2^15 - 1, 2^15 and 2^15 + 1 ahead
+    for ahead in (2, 3, 0x7FFF, 0x8000, 0x8001):
+        label = f"SYNC with bits 47:32 {ahead:#x} ahead"
+        target, _ = edge(ahead, rng.getrandbits(30) << 2, 3 <= ahead < 0x8000, label)
+        await jump(target, label)
+
+    # Just under and just over 2^47 with bits 47:32 0x8000 ahead
+    low = follow.cursor & LOW_MASK
+    assert 8 <= low < (1 << HIGH_LSB) - 8, "the case needs the cursor's low bits away from the ends"
+    target, distance = edge(0x8000, (low & ~3) - 4, False, "just under 2^47")
+    assert HALF_RANGE - 8 <= distance < HALF_RANGE
+    await jump(target, "SYNC just under 2^47 ahead")
+    target, distance = edge(0x8000, (low | 3) + 1, False, "just over 2^47")
+    assert HALF_RANGE < distance <= HALF_RANGE + 4
+    await jump(target, "SYNC just over 2^47 ahead")
+
+    # A RUN in the first cycle of a timebase with low bits zero leaves the
+    # cursor's low bits small, so bits 2^15 - 1 ahead come just under 2^47
+    await env.wait_drained()
+    env.jump_timebase(rng.getrandbits(16) << HIGH_LSB)
+    env.run()
+    await play(env, follow, short_program(rng), "program with the RUN in the jump cycle")
+    pulse = [index for index, (_, _, run_pulse) in enumerate(log.entries) if run_pulse][-1]
+    assert log.entries[pulse][0] & LOW_MASK == 0, "the RUN did not land in the jump cycle"
+    target, distance = edge(0x7FFF, LOW_MASK & ~3, True, "just under 2^47 with 2^15 - 1")
+    assert HALF_RANGE - 4096 <= distance < HALF_RANGE
+    await jump(target, "SYNC just under 2^47 ahead, bits 2^15 - 1 ahead")
+
+    # A RUN in the cycle after a jump to just below an epoch leaves them
+    # large, so bits 2^15 + 1 ahead come just over 2^47
+    await env.wait_drained()
+    env.jump_timebase(rng.getrandbits(16) << HIGH_LSB | 0xFFFF_E000)
+    await env.cycles(1)
+    env.run()
+    await play(env, follow, short_program(rng), "program with the RUN after the jump cycle")
+    pulse = [index for index, (_, _, run_pulse) in enumerate(log.entries) if run_pulse][-1]
+    assert log.entries[pulse - 1][0] & LOW_MASK == 0xFFFF_E000, "the RUN did not land in the cycle after the jump"
+    target, distance = edge(0x8001, 0, False, "just over 2^47 with 2^15 + 1")
+    assert HALF_RANGE < distance <= HALF_RANGE + (1 << 13)
+    await jump(target, "SYNC just over 2^47 ahead, bits 2^15 + 1 ahead")
+
+    env.run()
+    await play(env, follow, short_program(rng), "last program")
+    await env.cycles(4)
+    follow.check("after the last program")
+    dut._log.info(f"{follow.pulls} pulls over {len(log.entries)} cycles")
+    assert not follow.faults, "\n".join(follow.faults)
+    assert follow.pulls >= 10, f"only {follow.pulls} pulls were due"
