@@ -368,8 +368,9 @@ Quantum issue
    * - RUN loads CURSOR_START, pulled up if it has been left far behind, a
        boundary leaves the cursor at the later of itself and the timebase
        plus 192, and otherwise the cursor moves only by the pull and a wait
-       (checkers ``a_cursor_moves`` and ``a_cursor_wait``, which follow the
-       timebase and the cursor as 64-bit times)
+       (checkers ``a_cursor_moves`` and ``a_cursor_wait``, which take times
+       modulo 2^48 as the specification does, so they hold across a SYNC
+       that moves the timebase either way)
      - every test that builds issue
 
 .. list-table::

@@ -76,107 +76,118 @@ module rqc_issue_chk (
   assert property (@(posedge clk) disable iff (in_reset) !after_reset |-> queue_ready == m_q_ready)
   else $error("ready copy %h against the queues' ready %h", queue_ready, m_q_ready);
 
-  // Timebase, cursor and CURSOR_START in absolute time
-  // We follow all three as 64-bit times that do not wrap, so the rules can be
-  // checked however far a time has fallen behind. A step of the timebase
-  // counts as its signed 48-bit difference. Only after a reset do we take the
-  // cursor's distance to the timebase modulo 2^48, as issue does. A cursor
-  // whose upper 16 bits lie three or more below the timebase's is pulled up to
-  // two below, keeping its low 32 bits, and a RUN loads CURSOR_START in that
-  // form too.
-  localparam longint REBASE_SAMPLES = 4 * `RQC_REBASE_LEAD;
+  // Timebase, cursor and CURSOR_START
+  // Times are taken modulo 2^48, as the specification takes them, so the
+  // rules hold however a SYNC moves the timebase, back included. A cursor
+  // whose bits 47:32 lie 3 to 2^15 - 1 below the timebase's is pulled up to
+  // two below, keeping its low 32 bits. A RUN loads CURSOR_START in that
+  // form if it was that far behind in any cycle of the hold up to the load.
+  localparam int TW = `RQC_TIME_W;
   localparam int HIGH_LSB = `RQC_FORGET_LSB;
+  localparam int HIGH_W = TW - HIGH_LSB;
+  localparam [TW-1:0] REBASE_SAMPLES = 4 * `RQC_REBASE_LEAD;
 
-  function automatic longint signed_distance(input logic [`RQC_TIME_W-1:0] distance);
-    return longint'($signed(distance));
+  function automatic logic left_behind(input logic [TW-1:0] time_value, input logic [TW-1:0] now);
+    logic [HIGH_W-1:0] age;
+    age = now[TW-1:HIGH_LSB] - time_value[TW-1:HIGH_LSB];
+    return age >= 3 && !age[HIGH_W-1];
   endfunction
 
-  function automatic longint pulled(input longint time_abs, input longint now_abs);
-    longint now_epoch;
-    now_epoch = now_abs >>> HIGH_LSB;
-    if (now_epoch - (time_abs >>> HIGH_LSB) >= 3) begin
-      return ((now_epoch - 2) <<< HIGH_LSB) + (time_abs & 64'hFFFF_FFFF);
-    end
-    return time_abs;
+  function automatic logic [TW-1:0] pulled_form(input logic [TW-1:0] time_value,
+                                                input logic [TW-1:0] now);
+    return {now[TW-1:HIGH_LSB] - HIGH_W'(2), time_value[HIGH_LSB-1:0]};
   endfunction
 
-  logic                     started;
-  logic                     tracking;
-  logic                     start_tracking;
-  logic                     load_before;
-  logic                     boundary_before;
-  logic                     run_before;
-  logic   [`RQC_TIME_W-1:0] timebase_before;
-  longint                   timebase_abs_before;
-  longint                   cursor_abs_before;
-  longint                   start_abs_before;
-  longint                   timebase_abs;
-  longint                   cursor_abs;
-  longint                   start_abs;
-  longint                   target_abs;
-  longint                   base_abs;
-  logic   [`RQC_TIME_W-1:0] wait_step;
+  function automatic logic earlier(input logic [TW-1:0] time_a, input logic [TW-1:0] time_b);
+    logic [TW-1:0] distance;
+    distance = time_a - time_b;
+    return distance[TW-1];
+  endfunction
+
+  logic          tracking;
+  logic          start_tracking;
+  logic          load_before;
+  logic          boundary_before;
+  logic          run_before;
+  logic          run_pending;
+  logic          start_far_held;
+  logic          start_far_before;
+  logic [TW-1:0] timebase_before;
+  logic [TW-1:0] cursor_before;
+  logic [TW-1:0] start_before;
+  logic [TW-1:0] cursor_expected;
+  logic [TW-1:0] start_expected;
+  logic [TW-1:0] target;
+  logic [TW-1:0] base;
+  logic [TW-1:0] wait_step;
+  logic          boundary_moves;
 
   always_comb begin
-    timebase_abs = started ? timebase_abs_before + signed_distance(timebase - timebase_before) :
-        longint'(timebase);
-
     if (!start_tracking) begin
-      start_abs = timebase_abs - signed_distance(timebase - cursor_start);
+      start_expected = cursor_start;
     end else if (run_before) begin
-      start_abs = timebase_abs_before + REBASE_SAMPLES;
+      start_expected = timebase_before + REBASE_SAMPLES;
     end else begin
-      start_abs = start_abs_before;
+      start_expected = start_before;
     end
 
     // A boundary leaves the cursor at the later of itself and the timebase
     // of the boundary cycle plus 192. Otherwise the cursor moves only by the
     // pull and a wait of under 2^32 samples.
-    target_abs = timebase_abs_before + REBASE_SAMPLES;
-    base_abs = pulled(cursor_abs_before, timebase_abs_before);
-    wait_step = cursor - base_abs[`RQC_TIME_W-1:0];
+    target = timebase_before + REBASE_SAMPLES;
+    boundary_moves = boundary_before && earlier(cursor_before, target);
+    base = left_behind(cursor_before, timebase_before) ?
+        pulled_form(cursor_before, timebase_before) : cursor_before;
+    wait_step = cursor - base;
     if (!tracking) begin
-      cursor_abs = timebase_abs - signed_distance(timebase - cursor);
+      cursor_expected = cursor;
     end else if (load_before) begin
-      cursor_abs = pulled(start_abs_before, timebase_abs_before);
-    end else if (boundary_before && cursor_abs_before < target_abs) begin
-      cursor_abs = target_abs;
+      cursor_expected = start_far_before ? pulled_form(start_before, timebase_before) : start_before;
+    end else if (boundary_moves) begin
+      cursor_expected = target;
     end else begin
-      cursor_abs = base_abs + longint'({16'd0, wait_step});
+      cursor_expected = base + wait_step;
     end
   end
 
-  initial started = 1'b0;
-
   always @(posedge clk) begin
-    started             <= 1'b1;
-    tracking            <= !in_reset;
-    start_tracking      <= rst_n;
-    load_before         <= run_load;
-    boundary_before     <= shot_release;
-    run_before          <= run_pulse;
-    timebase_before     <= timebase;
-    timebase_abs_before <= timebase_abs;
-    cursor_abs_before   <= cursor_abs;
-    start_abs_before    <= start_abs;
+    tracking         <= !in_reset;
+    start_tracking   <= rst_n;
+    load_before      <= run_load;
+    boundary_before  <= shot_release;
+    run_before       <= run_pulse;
+    timebase_before  <= timebase;
+    cursor_before    <= cursor_expected;
+    start_before     <= start_expected;
+    start_far_before <= start_far_held || left_behind(start_expected, timebase);
+
+    // A RUN holds from its pulse to its load
+    if (in_reset || run_pulse) begin
+      start_far_held <= 1'b0;
+    end else if (run_pending && left_behind(start_expected, timebase)) begin
+      start_far_held <= 1'b1;
+    end
+    if (in_reset) begin
+      run_pending <= 1'b0;
+    end else if (run_pulse) begin
+      run_pending <= 1'b1;
+    end else if (run_load) begin
+      run_pending <= 1'b0;
+    end
   end
 
   a_cursor_start :
-  assert property (@(posedge clk) disable iff (!rst_n) cursor_start == start_abs[`RQC_TIME_W-1:0])
-  else
-    $error(
-        "CURSOR_START %h, expected %h", $sampled(cursor_start), $sampled(start_abs[`RQC_TIME_W-1:0])
-    );
+  assert property (@(posedge clk) disable iff (!rst_n) cursor_start == start_expected)
+  else $error("CURSOR_START %h, expected %h", $sampled(cursor_start), $sampled(start_expected));
 
   a_cursor_moves :
-  assert property (@(posedge clk) disable iff (in_reset) cursor == cursor_abs[`RQC_TIME_W-1:0])
-  else $error("cursor %h, expected %h", $sampled(cursor), $sampled(cursor_abs[`RQC_TIME_W-1:0]));
+  assert property (@(posedge clk) disable iff (in_reset) cursor == cursor_expected)
+  else $error("cursor %h, expected %h", $sampled(cursor), $sampled(cursor_expected));
 
   a_cursor_wait :
   assert property (@(posedge clk) disable iff (in_reset)
-      tracking && !load_before && !(boundary_before && cursor_abs_before < target_abs) |->
-      wait_step < 48'h1_0000_0000)
-  else $error("cursor moved from %h to %h", $sampled(base_abs[`RQC_TIME_W-1:0]), $sampled(cursor));
+      tracking && !load_before && !boundary_moves |-> wait_step < 48'h1_0000_0000)
+  else $error("cursor moved from %h to %h", $sampled(base), $sampled(cursor));
 
   // Entries of a new run wait for the RUN cursor
   assert property (@(posedge clk) disable iff (in_reset) run_hold && head_pop |-> head_stale)
