@@ -1,4 +1,4 @@
-"""Bench of the long-idle tests: a timebase moved ahead as hours of real time would move it."""
+"""Bench of the long-idle tests: a timebase moved far ahead as hours of real time would move it, or by SYNC."""
 
 import sys
 from pathlib import Path
@@ -187,6 +187,41 @@ class IdleBlock(TimeBlock):
         write_cycle = self.bench.cycle
         await self.host.write(hostlib.SCRATCHPAD, (1).to_bytes(8, "little"))
         return cursor, stale, write_cycle
+
+    async def resync(self, epoch):
+        """SYNC the drained block to ``epoch``, check that it was honoured and clear ERR."""
+        await self.host.clear_errors()
+        await self.bench.sync(epoch)
+        errors = sorted(hostlib.err_names(await self.host.csr(hostlib.ERR)))
+        self.faults.check(f"ERR after the SYNC to 0x{epoch:x}", errors, ["SYNC_DONE"])
+        status = await self.host.csr(hostlib.STATUS)
+        self.faults.check(f"SYNC_ARMED after the SYNC to 0x{epoch:x}", status & hostlib.STATUS_SYNC_ARMED, 0)
+        await self.check_timebase()
+        await self.host.clear_errors()
+
+    async def run_program(self, setup):
+        """Load the program of ``setup`` into the drained block and RUN it; return CURSOR_START."""
+        await self.host.load_program(setup.program)
+        self.lanes_before = await self.host.lane_counts()
+        return await self.run()
+
+    async def check_run(self, setup, cursor, previous=None):
+        """Wait for HALTED and DRAINED and compare the run with the model from the last SYNC.
+
+        ``previous`` is the model of the run before, whose registers, results
+        and masks the block carries across SYNC. Returns the model and its
+        expectation.
+        """
+        _, status, last = await self.wait_done(DONE_CYCLES)
+        records = await self.records()
+        model = self.model_with_moves(setup)
+        if previous is not None:
+            model.take_state(previous)
+        expected = model.run(cursor, end_cycle=self.bench.timebase_cycle(last))
+        self.check_model(expected)
+        await self.check_block(expected, records, expected.records, status, last)
+        self.faults.check("DRAINED", status >> 2 & 1, 1)
+        return model, expected
 
     def model_with_moves(self, setup, rebase=None):
         """The model of the block from SYNC, given every timebase move the bench made."""

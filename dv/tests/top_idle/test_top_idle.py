@@ -1,12 +1,16 @@
-"""Top-level tests of programs after the block, or a program that polls, has idled for more than 2^47 samples."""
+"""Top-level tests of programs after the block, or a program that polls, has idled for more than 2^47 samples,
+and of programs after SYNCs that move the timebase far either way."""
+
+import random
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
 import host as hostlib
-from idle_bench import DONE_CYCLES, HALF, MEASURED_QUBIT, THIRTY_HOURS, IdleBlock, idle_setup, record_fields
+from idle_bench import (DONE_CYCLES, HALF, JUMP_CYCLES, MEASURED_QUBIT, THIRTY_HOURS, IdleBlock, idle_setup,
+                        record_fields)
 from test_top_review import EPOCH, TAIL_CYCLES
-from rqc_model.issue import TIME_MASK, earlier, unwrap
+from rqc_model.issue import TIME_MASK, earlier, left_far_behind, unwrap
 
 WATCHDOG_US = 200
 WRAP = 1 << 48
@@ -256,4 +260,169 @@ async def idle_across_the_wrap(dut):
                        [(hex(record.time), 1 << MEASURED_QUBIT, 0, 0) for record in later.records])
     block.faults.check("model: late events", sum(later.late_count), 0)
     block.faults.check("model: ERR", sorted(later.errors), ["HALT"])
+    block.finish()
+
+
+CURSOR_PULSES = """
+        QBUNDLE 1, wait 300
+          PULSE 0x0001
+        QBUNDLE 1, wait 300
+          PULSE 0x0001
+        HALT
+"""
+SYNC_SEED = 4706
+SYNC_WATCHDOG_US = 400
+# Epochs keep their low 32 bits this far from a step of bits 47:32
+LOW_MARGIN = 1 << 24
+NEAR_HALF = 1 << 20
+
+
+def high(time):
+    return (time & TIME_MASK) >> 32
+
+
+def high_ahead(timebase, cursor):
+    """How far the timebase's bits 47:32 run ahead of the cursor's, modulo 2^16."""
+    return high(timebase) - high(cursor) & 0xFFFF
+
+
+def expect_timeline(block, label, expected, cursor, pulses, windows):
+    """The model's pulses on XY tone 0 and windows on qubit 3, at their offsets from ``cursor``, none late."""
+    block.faults.check(f"model: {label} pulses (lane, tone, time)",
+                       [(pulse.lane, pulse.tone, hex(pulse.time)) for pulse in expected.pulses],
+                       [(0, 0, hex(cursor + offset & TIME_MASK)) for offset in pulses])
+    block.faults.check(f"model: {label} windows (time, tones, late, gap)", record_fields(expected.records),
+                       [(hex(cursor + offset & TIME_MASK), 1 << MEASURED_QUBIT, 0, 0) for offset in windows])
+    block.faults.check(f"model: {label} late events", sum(expected.late_count), 0)
+    block.faults.check(f"model: {label} ERR", sorted(expected.errors), ["HALT"])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def program_after_two_syncs_back(dut):
+    """Pulses from 0xD670_0000_0000, SYNCs to 0x9000_0000_0000 and 0x1D70_0000_0000, then pulses and windows.
+
+    After the first SYNC back the timebase's bits 47:32 run 0xB990 ahead of
+    the halted cursor's, so the cursor stays. After the second they run
+    0x4700 ahead, so issue pulls the cursor to 0x1D6E in its upper bits.
+    The later program must play from its CURSOR_START as queued.
+    """
+    block = IdleBlock(dut)
+    first_setup = idle_setup(CURSOR_PULSES)
+    cursor = await block.bring_up_idle(first_setup, 0xD670_0000_0000)
+    first_model, first = await block.check_run(first_setup, cursor)
+    expect_timeline(block, "first", first, cursor, [300, 600], [])
+
+    halted = first_model.issue.cursor
+    block.log.info(f"halted cursor 0x{halted:x}")
+    for epoch, ahead in ((0x9000_0000_0000, 0xB990), (0x1D70_0000_0000, 0x4700)):
+        block.faults.check(f"timebase bits 47:32 ahead of the cursor after the SYNC to 0x{epoch:x}",
+                           hex(high_ahead(epoch, halted)), hex(ahead))
+        await block.resync(epoch)
+    await ClockCycles(dut.clk, JUMP_CYCLES)
+
+    later_setup = idle_setup(PULSES_AND_WINDOWS)
+    cursor = await block.run_program(later_setup)
+    _, later = await block.check_run(later_setup, cursor, first_model)
+    expect_timeline(block, "later", later, cursor, [100, 400], [100, 400])
+    block.finish()
+
+
+def random_program(rng):
+    """Two or three bundles of a pulse on qubit 0, a window on qubit 3 or both.
+
+    Returns the program and the offsets from CURSOR_START of its pulses and
+    of its windows.
+    """
+    lines, pulses, windows = [], [], []
+    offset = 0
+    for _ in range(rng.randint(2, 3)):
+        wait = rng.randrange(120, 401)
+        offset += wait
+        pulse, window = rng.choice(((True, False), (False, True), (True, True)))
+        lines.append(f"QBUNDLE {pulse + window}, wait {wait}")
+        if pulse:
+            lines.append("  PULSE 0x0001")
+            pulses.append(offset)
+        if window:
+            lines.append("  MEAS 0x0008")
+            windows.append(offset)
+    return "\n".join(lines + ["HALT"]), pulses, windows
+
+
+def sync_epoch(rng, name, value, cursor):
+    """An epoch for a SYNC of the kind named, placed against the halted cursor.
+
+    ``ahead`` puts the timebase's bits 47:32 the given count ahead of the
+    cursor's, ``back`` and ``hop`` step them back by less than 2^15, and
+    ``over`` steps them back from ``hop``'s by less than 2^15 again, so that
+    together they run 3 to 2^15 - 1 ahead. ``half`` puts the timebase less
+    than 2^20 samples short of or past 2^47 ahead of the cursor, with the
+    low 32 bits such that bits 47:32 run exactly 2^15 ahead either way.
+    """
+    low = rng.randrange(LOW_MARGIN, (1 << 32) - LOW_MARGIN)
+    if name == "random":
+        top = rng.randrange(1 << 16)
+    elif name == "ahead":
+        top = high(cursor) + value
+    elif name == "back":
+        top = high(cursor) - rng.randrange(1, 1 << 15)
+    elif name == "hop":
+        top = high(cursor) - value
+    elif name == "over":
+        top = high(cursor) - rng.randrange(max(0x8003, value + 1), min(0xFFFE, value + 0x7FFF))
+    elif name == "half":
+        return cursor + HALF + value * rng.randrange(4096, NEAR_HALF) & TIME_MASK & ~3
+    else:
+        raise ValueError(f"no SYNC of kind {name}")
+    return (top & 0xFFFF) << 32 | low & ~3
+
+
+@cocotb.test(timeout_time=SYNC_WATCHDOG_US, timeout_unit="us")
+async def programs_after_random_syncs(dut):
+    """Nine honoured SYNCs to seeded epochs, each but one followed by a short random program.
+
+    The epochs move the timebase back, put the halted cursor just under and
+    just over 2^47 behind it, and put the timebase's bits 47:32 exactly
+    0x8000, 0x7FFF, 3 and 2 ahead of the cursor's. A SYNC back with no run
+    after it is followed by a second SYNC back, after which issue pulls the
+    cursor. Every run is compared with the model from its own SYNC.
+    """
+    block = IdleBlock(dut)
+    rng = random.Random(SYNC_SEED)
+    hop = rng.randrange(0x2000, 0x7000)
+    behind = range(0x8001, 0x10000)
+    # Each SYNC with the range in which it must put the timebase's bits 47:32 ahead of the cursor's
+    plan = [
+        [("random", None, range(0x10000))],
+        [("ahead", 3, range(3, 4))],
+        [("back", None, behind)],
+        [("half", -1, range(0x8000, 0x8001))],
+        [("hop", hop, behind), ("over", hop, range(3, 0x8000))],
+        [("half", 1, range(0x8000, 0x8001))],
+        [("ahead", 0x7FFF, range(0x7FFF, 0x8000))],
+        [("ahead", 2, range(2, 3))],
+    ]
+
+    model = None
+    for step, syncs in enumerate(plan):
+        halted = 0 if model is None else model.issue.cursor
+        epochs = [sync_epoch(rng, name, value, halted) for name, value, _ in syncs]
+        for (name, _, allowed), epoch in zip(syncs, epochs):
+            ahead = high_ahead(epoch, halted)
+            block.log.info(f"step {step}: SYNC ({name}) to 0x{epoch:x}, bits 47:32 0x{ahead:x} ahead of the "
+                           f"cursor 0x{halted:x}, pulled {left_far_behind(epoch, halted, least=3)}")
+            if ahead not in allowed:
+                block.faults.add(f"step {step}: the {name} SYNC to 0x{epoch:x} puts bits 47:32 0x{ahead:x} "
+                                 f"ahead of the cursor 0x{halted:x}")
+        text, pulses, windows = random_program(rng)
+        setup = idle_setup(text)
+        if model is None:
+            cursor = await block.bring_up_idle(setup, epochs[0])
+        else:
+            for epoch in epochs:
+                await block.resync(epoch)
+            await ClockCycles(dut.clk, JUMP_CYCLES)
+            cursor = await block.run_program(setup)
+        model, expected = await block.check_run(setup, cursor, model)
+        expect_timeline(block, f"step {step}", expected, cursor, pulses, windows)
     block.finish()
