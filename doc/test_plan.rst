@@ -355,6 +355,17 @@ Quantum issue
        QSHOT moves the cursor to the timebase + 192 with REBASE count 1
      - ``quantum_issue: run_loaded_after_long_hold``,
        ``run_loaded_after_hold_of_epochs``, ``run_loaded_after_short_hold``
+   * - SYNCs that move the timebase back, from 0xD670_0000_0000 to
+       0x9000_0000_0000 and then 0x1D70_0000_0000, with the cursor left by a
+       program: no pull after the first, the pull in the first cycle of the
+       second, and the next program at its CURSOR_START. Forty SYNCs to
+       seeded 48-bit times and to times whose bits 47:32 run 2, 3,
+       0x7FFF, 0x8000 and 0x8001 ahead of the cursor's, with the distance
+       just under and just over 2^47, and RUNs in the first cycle of a new
+       timebase and the cycle after: the cursor follows the pull in every
+       idle cycle
+     - ``quantum_issue: cursor_pulled_after_syncs_move_the_timebase_back``,
+       ``random_syncs``
    * - Core reset and ``rst_n`` in traffic
      - ``quantum_issue: core_reset_under_traffic``,
        ``block_reset_under_traffic``
@@ -1297,6 +1308,15 @@ Top level
        near 0x4000_0000_0000, more than 2^47 samples later: all of them play
        as queued
      - ``top_idle: idle_across_the_wrap``
+   * - The same SYNCs back at the top, around two programs of pulses and
+       windows, and nine SYNCs to seeded epochs that move the timebase back,
+       put the halted cursor just under and just over 2^47 behind it, and
+       put its bits 47:32 exactly 0x8000, 0x7FFF, 3 and 2 ahead of the
+       cursor's, one pair with no run between: every program's DAC words,
+       records, results, ERR and lane counts match the model, with the issue
+       checker's cursor assertions on
+     - ``top_idle: program_after_two_syncs_back``,
+       ``programs_after_random_syncs``
 
 The wrap tests SYNC to an epoch just below 2^48 and RUN right after it, so
 where the wrap falls among the events depends on the cycle in which the RUN

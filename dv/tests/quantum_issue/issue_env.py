@@ -104,7 +104,7 @@ class IssueEnv:
         await FallingEdge(dut.clk)
 
     def run(self):
-        """RUN in the next cycle; the cursor takes that cycle's timebase plus 96."""
+        """RUN in the next cycle; CURSOR_START takes that cycle's timebase plus 192."""
         self._run = 1
         self.run_timebase = None
         self.cursor_start = None
