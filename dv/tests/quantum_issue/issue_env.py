@@ -16,7 +16,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from rqc_model.asm import OpEntry
 from rqc_model.timeline import REBASE_LEAD
 from rqc_model.isa import FifoEntry
-from rqc_model.issue import NUM_LANES, TIME_MASK, Issue, QueueEvent, next_hop
+from rqc_model.issue import NUM_LANES, TIME_MASK, Issue, QueueEvent, later_time, next_hop
 
 CLOCK_PS = 2780
 REBASE_SAMPLES = 4 * REBASE_LEAD
@@ -348,7 +348,7 @@ def model_issue(env, entries, cursor, first_shot=0):
             issue.return_credit(returns[index])
         before = issue.cursor
         if index < len(rebases):
-            issue.cursor = max(issue.cursor, (rebases[index] + REBASE_SAMPLES) & ((1 << 48) - 1))
+            issue.cursor = later_time(issue.cursor, (rebases[index] + REBASE_SAMPLES) & TIME_MASK)
         cursors.append((before, issue.cursor))
 
     model = Issue(env.table, cursor=cursor, credits=env.initial_credits, shot_hook=hook)

@@ -278,6 +278,14 @@ reason.
   earliest cycle in which issue can take the entry, which differs from the
   block only if bits 47:32 of the timebase step in between; no test does
   that.
+- The top-level bench maps bench cycles to times from the last SYNC alone,
+  its device bridges keep the SYNC time they were built with, and a few of
+  its helpers compare CURSOR_START and record times as plain numbers. A
+  test that checked a run after a later SYNC, kept a device bridge across a
+  second SYNC, or ran near the top of the 48-bit range through those
+  helpers would fail falsely or check less. No test does so now. The tests
+  with several SYNCs check each run before the next SYNC, and the wrap tests
+  count from the last SYNC.
 - The long-idle tests cannot run for hours, so they move the timebase by
   writing its register, in steps of at most 2^46 samples with a few cycles
   after each, and the timebase checks are told of each step. A fault that
