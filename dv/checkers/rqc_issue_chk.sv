@@ -109,9 +109,7 @@ module rqc_issue_chk (
   logic          load_before;
   logic          boundary_before;
   logic          run_before;
-  logic          run_pending;
   logic          start_far_held;
-  logic          start_far_before;
   logic [TW-1:0] timebase_before;
   logic [TW-1:0] cursor_before;
   logic [TW-1:0] start_before;
@@ -142,7 +140,7 @@ module rqc_issue_chk (
     if (!tracking) begin
       cursor_expected = cursor;
     end else if (load_before) begin
-      cursor_expected = start_far_before ? pulled_form(start_before, timebase_before) : start_before;
+      cursor_expected = start_far_held ? pulled_form(start_before, timebase_before) : start_before;
     end else if (boundary_moves) begin
       cursor_expected = target;
     end else begin
@@ -159,20 +157,12 @@ module rqc_issue_chk (
     timebase_before  <= timebase;
     cursor_before    <= cursor_expected;
     start_before     <= start_expected;
-    start_far_before <= start_far_held || left_behind(start_expected, timebase);
 
-    // A RUN holds from its pulse to its load
+    // The hold's own cycles, the load cycle included
     if (in_reset || run_pulse) begin
       start_far_held <= 1'b0;
-    end else if (run_pending && left_behind(start_expected, timebase)) begin
+    end else if (run_hold && left_behind(start_expected, timebase)) begin
       start_far_held <= 1'b1;
-    end
-    if (in_reset) begin
-      run_pending <= 1'b0;
-    end else if (run_pulse) begin
-      run_pending <= 1'b1;
-    end else if (run_load) begin
-      run_pending <= 1'b0;
     end
   end
 

@@ -98,6 +98,11 @@ def unwrap(time, reference):
     return reference + time_diff(time, reference)
 
 
+def high_ahead(timebase, time):
+    """How far bits 47:32 of the timebase run ahead of the time's, modulo 2^16."""
+    return (((timebase & TIME_MASK) >> 32) - ((time & TIME_MASK) >> 32)) & 0xFFFF
+
+
 def left_far_behind(timebase, time, least=2):
     """True in a cycle whose timebase has left a remembered time far behind.
 
@@ -105,8 +110,7 @@ def left_far_behind(timebase, time, least=2):
     modulo 2^16. From the next cycle on the time no longer counts. Issue pulls
     the cursor up from ``least`` = 3.
     """
-    ahead = (((timebase & TIME_MASK) >> 32) - ((time & TIME_MASK) >> 32)) & 0xFFFF
-    return least <= ahead < 1 << 15
+    return least <= high_ahead(timebase, time) < 1 << 15
 
 
 # A testbench that stands in for a long idle moves the timebase in hops of at

@@ -10,7 +10,7 @@ import host as hostlib
 from idle_bench import (DONE_CYCLES, HALF, JUMP_CYCLES, MEASURED_QUBIT, THIRTY_HOURS, IdleBlock, idle_setup,
                         record_fields)
 from test_top_review import EPOCH, TAIL_CYCLES
-from rqc_model.issue import TIME_MASK, earlier, left_far_behind, unwrap
+from rqc_model.issue import TIME_MASK, earlier, high_ahead, left_far_behind, unwrap
 
 WATCHDOG_US = 200
 WRAP = 1 << 48
@@ -279,11 +279,6 @@ NEAR_HALF = 1 << 20
 
 def high(time):
     return (time & TIME_MASK) >> 32
-
-
-def high_ahead(timebase, cursor):
-    """How far the timebase's bits 47:32 run ahead of the cursor's, modulo 2^16."""
-    return high(timebase) - high(cursor) & 0xFFFF
 
 
 def expect_timeline(block, label, expected, cursor, pulses, windows):
