@@ -88,15 +88,47 @@ module rqc_tone_player #(
   // Envelope offset under the flat-top rule
   `include "rqc_flat_top.vh"
 
+  // A new pulse's samples in its event cycle are its first four at most, so
+  // the head gets the same rule on two-bit sample numbers, which keeps the
+  // pulse's length and flat count off the long compares into the read plan
+  function automatic head_live;
+    input [1:0] n;
+    input [11:0] len;
+    input [11:0] flat;
+    reg [2:0] short_total;
+    begin
+      short_total = {1'b0, len[1:0]} + {1'b0, flat[1:0]};
+      head_live = (|len[11:2]) || (|flat[11:2]) || (short_total > {1'b0, n});
+    end
+  endfunction
+
+  function automatic [1:0] head_offset;
+    input [1:0] n;
+    input [10:0] half;
+    input [11:0] flat;
+    reg [1:0] past_half;
+    begin
+      past_half = n - half[1:0];
+      if ((|half[10:2]) || (half[1:0] > n)) begin
+        head_offset = n;
+      end else if ((|flat[11:2]) || (flat[1:0] > past_half)) begin
+        head_offset = half[1:0];
+      end else begin
+        head_offset = n - flat[1:0];
+      end
+    end
+  endfunction
+
   // Sample plan of the event cycle
   reg     [       POSITIONS-1:0] old_live;
   reg     [       POSITIONS-1:0] new_live;
   reg     [POSITIONS*WORD_W-1:0] plan_word;
   reg     [     POSITIONS*2-1:0] plan_sub;
   reg     [          WORD_W-1:0] old_last_word;
-  reg     [          WORD_W-1:0] new_last_word;
   reg     [         COUNT_W-1:0] old_n;
-  reg     [         COUNT_W-1:0] new_n;
+  reg     [                 1:0] new_n;
+  reg     [                 1:0] new_offset;
+  reg     [                 1:0] new_last_offset;
   reg     [                11:0] sample_offset;
   reg     [                10:0] sample_index;
   reg                            cut_live;
@@ -110,17 +142,20 @@ module rqc_tone_player #(
     plan_word = {POSITIONS * WORD_W{1'b0}};
     plan_sub = {POSITIONS * 2{1'b0}};
     old_last_word = play_word_reg;
-    new_last_word = pulse_start[10:2];
+    new_last_offset = 2'd0;
+    new_offset = 2'd0;
+    sample_offset = 12'd0;
+    sample_index = 11'd0;
     cut_live = 1'b0;
     for (k = 0; k < POSITIONS; k = k + 1) begin
       old_n = play_base_reg + k[COUNT_W-1:0];
-      new_n = k[COUNT_W-1:0] - {{(COUNT_W - 2) {1'b0}}, pulse_pos};
+      new_n = k[1:0] - pulse_pos;
       if (accept && k[1:0] >= pulse_pos) begin
-        new_live[k]   = new_n < {1'b0, new_total};
-        sample_offset = envelope_offset(new_n, new_half, new_hold_end, pulse_flat);
-        sample_index  = pulse_start + sample_offset[10:0];
+        new_live[k]   = head_live(new_n, pulse_len, pulse_flat);
+        new_offset    = head_offset(new_n, new_half, pulse_flat);
+        sample_index  = pulse_start + {9'd0, new_offset};
         if (new_live[k]) begin
-          new_last_word = sample_index[10:2];
+          new_last_offset = new_offset;
         end
         if (k[1:0] == pulse_pos) begin
           cut_live = play_active_reg && (old_n < {1'b0, play_total_reg});
@@ -142,8 +177,12 @@ module rqc_tone_player #(
   // The running pulse needs at most one new word a cycle and reads it one
   // cycle later from the address register. A new pulse's first words go out
   // now in banks that register leaves free, and the rest join it.
+  // The head's last word is the first or the next, as its offset carries
+  // out of the start's sample bits
   wire [WORD_W-1:0] new_first_word = pulse_start[10:2];
-  wire new_second = accept && (new_last_word != new_first_word);
+  wire              new_carry = ({1'b0, pulse_start[1:0]} + {1'b0, new_last_offset}) > 3'd3;
+  wire              new_second = accept && new_carry;
+  wire [WORD_W-1:0] new_last_word = new_first_word + {{(WORD_W - 1) {1'b0}}, new_carry};
   wire old_read = (|old_live) && (old_last_word != play_word_reg);
 
   reg [1:0] std_cs_reg;
