@@ -56,6 +56,12 @@ export PLACE_DENSITY ?= 0.60
 # about 700 ps of hold delay, more buffers than hold repair may add.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 
+# Setup margin
+# Repair aims 80 ps above zero setup slack, because detailed routing took 50
+# to 66 ps off the tone synthesis paths from its ports that repair on the
+# global routes had left just above zero.
+export SETUP_SLACK_MARGIN ?= 80
+
 # Hold margin
 # Repair aims 20 ps above zero hold slack, because extraction after routing
 # took a macro data pin fed from a port 1.4 ps below zero at the fast corner.
