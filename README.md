@@ -172,6 +172,14 @@ uses [sw/rqc_regs.h](sw/rqc_regs.h). The test plan is
 [doc/design_review.rst](doc/design_review.rst), and synthesis and layout are
 described in [syn/README.rst](syn/README.rst).
 
+The full design is past 40,000 cells, so `make synth` synthesizes and times
+it whole, and `make pnr` lays it out unit by unit. Each of the ten units is
+laid out alone from one configuration and SDC, whole where it is small and at
+the reduced size that `syn/README.rst` gives where it is past 40,000 cells,
+and one event queue is laid out at its full depth. The top's own logic (the
+`test_mode` register, the error-info select and the status gates) has no
+layout of its own and is timed by `make synth` alone.
+
 ## Building and testing
 
 The flow needs the simulator, synthesis and lint tools listed in
@@ -223,12 +231,12 @@ Longer runs stay outside CI:
 | `make test-random-long SEEDS=200 [SHARDS=n] [RANDOM_STATES=1]` | 200 random programs, in up to `n` runs at once, with three-state tones, state sets and leakage in every program when `RANDOM_STATES=1` | 200 of 200 passed, every compared value equal to the model, on the release 1.0 RTL (244d6b9), in 10 minutes on three runs at once (22 CPU-minutes, 0.75 GB per run); with the flux filters of release 1.1 on up to four random channels, 200 of 200 passed on 90a8bc1, and again on d770f74, whose RTL is the final release 1.1 RTL, in 5.7 minutes on three runs at once (17 CPU-minutes, 0.80 GB per run). With `RANDOM_STATES=1`, 200 of 200 passed on 2bb6d08, whose RTL is that of 15a6bf3, every program with three-state tones, every compared value equal to the model, in 7.5 minutes on three runs at once (0.87 GB per run) |
 | `make test-commit-full [SHARDS=n] [STATES=1]` | all 2,000 random commits, in pieces of 50, up to `n` at once, or with `STATES=1` the commits that switch readout tones between two and three states | 40 of 40 pieces passed on the release 1.0 RTL (244d6b9): 2,048 commit copies (868 at a shot boundary of a running program, 342 asked for again during a copy, 173 after STOP, 283 after HALT), 496 runs, 95,470 records and 286,450 pulses, every DAC word and record equal to the model, no mixed version; 79 minutes on three runs at once (216 CPU-minutes, 0.76 GB per run); with flux pulses and filter writes, 40 of 40 pieces passed on the final release 1.1 RTL (5978bc8): 2,090 commit copies (903 at a shot boundary of a running program, 319 asked for again during a copy, 188 after STOP, 281 after HALT), 1,509 versions that wrote filter registers, 807 of them asked for while a written channel was still settling, no copy taking a channel whose tail still ran, 509 runs, 98,698 records and 493,546 pulses, every DAC word and record equal to the model, no mixed version; 52.6 minutes on five runs at once (247 CPU-minutes, 0.86 GB per run). The same run now also commits to a stopped or halted block while a written channel still settles (in CI too); a part of 100 commits with it passed on the release 1.1 RTL, and the whole run has not been repeated since. With `STATES=1` only one piece of eight commits has run, on a copy holding the three-state readout just before its commit |
 | `make flop-domains` | regenerates the flop table of the idle-activity tests from the RTL, with a digest of its sources that the tests check | 2.2 minutes and 2.2 GB on the final release 1.1 RTL (5978bc8); made again on the current RTL (99d0ffa), whose flop table counts 488,247 flop bits |
-| `make synth` | full-size synthesis and timing of `rqc_top` | 4,974,653 cells on 1b87683, the current RTL, the layout estimate misses 360 MHz by 30 ps; 25.4 minutes on one thread, 17.6 GB at the peak. 4,971,194 cells on db51d27, missed by 33 ps in 38.1 minutes. 4,898,926 cells on a5f624b (the release 1.1 RTL with its boundary paths moved), missed by 43.0 ps in 33.5 minutes and 17.2 GB. The final release 1.1 RTL (f796089) missed by 48.5 ps in 58.6 minutes and 17.7 GB on a shared machine, and 90a8bc1 by 60 ps. Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
-| `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | the nine units whose RTL changed since release 1.1, in three calls on worktrees of d74ecf7, c28de05 and 15a6bf3 (4.1, 7.6 and 25.9 minutes, 12.5 GB at the peak in the tone synthesis equivalence check): all pass but tone synthesis, 31.5 ps short of setup at the slow corner; quantum issue again on aa695ab and the timeline and the event queue on d373644, whose sources of these units are the current ones, all three passing (1.1 and 4.4 minutes, 1.4 GB); quantum issue's setup slack at the slow corner fell from 362.4 to 295.1 ps with the cursor pull; classical and flux keep their release 1.0 and 1.1 runs; see `syn/README.rst` |
+| `make synth` | full-size synthesis and timing of `rqc_top` | passed (the target reports, and fails only on a broken flow or a missing report) on a clean clone of 516558c, the current RTL: 4,966,659 cells, the layout estimate misses 360 MHz by 30 ps; 42.7 minutes on one thread, 17.3 GB at the peak. 4,974,653 cells on 1b87683, missed by 30 ps in 25.4 minutes and 17.6 GB. 4,971,194 cells on db51d27, missed by 33 ps in 38.1 minutes. 4,898,926 cells on a5f624b (the release 1.1 RTL with its boundary paths moved), missed by 43.0 ps in 33.5 minutes and 17.2 GB. The final release 1.1 RTL (f796089) missed by 48.5 ps in 58.6 minutes and 17.7 GB on a shared machine, and 90a8bc1 by 60 ps. Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
+| `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | passed, every one of the eleven runs, on a clean clone of 516558c, the current RTL, right after `make synth` there: 37.0 minutes on eight cores, 12.4 GB at the peak in the tone synthesis equivalence check. On 2a33d19 the same call (36.7 minutes, 12.4 GB) failed with tone synthesis 31.5 ps short of setup at the slow corner; see `syn/README.rst` |
 | `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the current RTL (1195c60, 654,600 cells) in 6.7 minutes and 11.5 GB at the peak, on db51d27 (653,118 cells) in 16.5 minutes, and on the final release 1.1 RTL (d770f74, 629,017 cells), the flux pulse through every tap and section of channel 0's filter (99 flux words changed by the filter, 164 cycles compared); 12.1 minutes in all and 11.0 GB at the peak, on a shared machine. They passed on 90a8bc1 before |
 | `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the current RTL (8374db4, 908,092 cells) in 4.6 minutes, 15.6 GB at the peak, and on db51d27 (909,660 cells, 212 cycles of converter words compared with the model) in 9.8 minutes, 15.7 GB; on the final release 1.1 RTL (d770f74, 879,801 cells) in 13.4 minutes, 15.3 GB; release 1.0: 739,792 cells, 11.5 minutes, 12.1 GB |
 | `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | both passed on the release 1.0 netlist of 3,147,830 cells, in one simulation from unknown values (208 and about 11,800 cycles, every converter word, result and record of the Bell-state test against the model), in 7.3 minutes and 21.3 GB at the peak |
-| `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 and M33 proved on the release 1.0 RTL in 8 minutes, and again on the frozen release 1.1 RTL (90a8bc1) in 15 minutes on a shared machine |
+| `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 and M33 proved on the release 1.0 RTL in 8 minutes, again on the frozen release 1.1 RTL (90a8bc1) in 15 minutes on a shared machine, and by the same script on 29391de, whose tone player is the current one |
 
 ## Measured results
 
@@ -255,9 +263,9 @@ Longer runs stay outside CI:
 | Random commits with no mixed version | none mixed | 8 commits in CI, and all 2,000 in the long run on the release 1.0 RTL and again with flux pulses and filter writes on the final release 1.1 RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels; in CI also commits to a stopped or halted block while a written channel settles, and commits that switch readout tones between two and three states and move the second line, mid-window and at shot boundaries, every record checked against its version (`make test-top_commit_states`) | `make test-top_commit`, `make test-top_commit_states`, `make test-commit-full` |
 | Line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.6% of lines (548 of 550), 99.8% of branches (1,674 of 1,678) and 93 of 93 cover points, the three-state points and the forget and pull points among them, with all 56 runs merged, in a CI run on be060e8. Release 1.1: 99.6% of lines, 99.7% of branches, 76 of 76 cover points; release 1.0: 100.0%, 99.4%, 68 of 68 | `make coverage` |
 | Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 45 proof and cover tasks of `formal/` proved in a CI run on be060e8, the queue rule with the timebase wrap reachable and with the last released time forgotten, every clock gate among them, the new gates of the tone lines' frequency copy, the readout, results and calibration bank included, and the three-state classifier's decision; release 1.1: all 40 | `make formal` |
-| Mutants killed | all, at most two waived | 46 of 49 rows killed in a CI run on be060e8, each on the one test case its row names, which passes unmutated; the eight rows drawn over the lines changed since release 1.1 (M47 to M54) all killed, and M18 left the table when the state sets rewrote its line; M17 waived with its reason, M28 and M33 proved equivalent by `make mutants-prove` on 90a8bc1, whose tone player is unchanged since | `make mutants`, `make mutants-prove` |
-| Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 30 ps on 1b87683, the current RTL, 4,974,653 cells (25.4 minutes, 17.6 GB, one thread); by 33 ps on db51d27; missed by 43.0 ps on a5f624b, the release 1.1 RTL with the boundary paths moved; the final release 1.1 RTL missed by 48.5 ps and, before that, by 60 ps; met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
-| Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | on the current RTL ten of the eleven runs pass and tone synthesis (four tones) misses setup at the slow corner by 31.5 ps after two attempts (see Known issues); every run routes every net with no DRC violation and is proved equal (readout, tone synthesis and flux without the glitch rule, see Known issues); worst hold slack 20.7 ps; quantum issue on aa695ab, the timeline and the event queue on d373644, the other changed units on d74ecf7, c28de05 and 15a6bf3, whose sources are current, classical and flux on their release 1.0 and 1.1 runs; figures per unit in `syn/README.rst` (release 1.1: all eleven passed) | `make pnr` |
+| Mutants killed | all, at most two waived | 46 of 49 rows killed in a CI run on be060e8, each on the one test case its row names, which passes unmutated; the eight rows drawn over the lines changed since release 1.1 (M47 to M54) all killed, and M18 left the table when the state sets rewrote its line; M17 waived with its reason, M28 and M33 proved equivalent by the script of `make mutants-prove` on 29391de, whose tone player is the current one | `make mutants`, `make mutants-prove` |
+| Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 30 ps on 516558c, the current RTL, 4,966,659 cells (42.7 minutes, 17.3 GB, one thread); by 30 ps on 1b87683 and 33 ps on db51d27; missed by 43.0 ps on a5f624b, the release 1.1 RTL with the boundary paths moved; the final release 1.1 RTL missed by 48.5 ps and, before that, by 60 ps; met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
+| Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all eleven runs pass on 516558c, the current RTL, in one `make pnr`: every net routed, no router DRC violation, worst setup slack 103.0 ps (tone synthesis at the slow corner), worst hold slack 10.8 ps (tone synthesis at the fast corner), each routed netlist proved equal (readout, tone synthesis and flux without the glitch rule, see Known issues); figures per unit in `syn/README.rst` (release 1.1: all eleven passed) | `make pnr` |
 | A top-level test on a synthesized netlist | one test passes | on the current RTL (1195c60 and 8374db4), on db51d27 and on the final release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (654,600 cells now, 629,017 at release 1.1), from unknown values and against the model; the Bell-state test passes on the netlist of the top reduced to qubits 0 and 1 (908,092 now and 879,801 at release 1.1); on the release 1.0 RTL it also passed, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
 
 ## Known issues
@@ -307,15 +315,15 @@ reason.
 - The full-size synthesis misses 360 MHz in the synthesis tool's estimate
   of the layout (`make synth`). The release 1.1 RTL missed by 60 ps and then
   48.5 ps, the RTL with its boundary paths moved (a5f624b) by 43.0 ps, the
-  RTL of db51d27 by 33 ps, and the current RTL (1b87683) misses by 30 ps
-  (4,974,653 cells). The timeline's own path into the window delay and the
+  RTL of db51d27 by 33 ps, the RTL of 1b87683 by 30 ps, and the current RTL
+  (516558c) misses by 30 ps (4,966,659 cells). The timeline's own path into the window delay and the
   paths moved after the a5f624b run no longer fail, and the forget and the
   cursor pull add no failing path. Nearly every failing path runs from a
   register to a unit output that the receiver uses in the same cycle,
   because the estimate leaves such an output about 110 to 130 ps of the
   period: the timeline's `late_info` (-30.2 ps), results' register read
   data (-28.2 ps) and result registers (-21.5 ps), the tone lines' CUT flags
-  (-18.4 ps), the calibration bank's and the power manager's read data
+  (-20.1 ps), the calibration bank's and the power manager's read data
   (-14.2 and -3.0 ps), the host port's register bus address, data and
   request (-9.5 to -2.0 ps), issue's `cursor_start` (-5.1 ps), `rst_n` into
   the core reset (-2.1 ps), the host port's `gate_force` (-1.3 ps), the
@@ -323,21 +331,16 @@ reason.
   register (-0.8 ps). Two are inside units whose RTL did not change since
   the db51d27 run, which did not show them: the calibration bank's
   coefficient derivation (-8.7 ps) and a readout kernel sum (-0.1 ps),
-  which need their logic split or better placed. Each path between units
+  which need their logic split or better placed. A third appeared with the
+  new head of the tone player: inside tone synthesis, a player's
+  `scaled_valid` register into the mixer's partial sum (-4.4 ps), in the
+  mixer, whose RTL did not change. Each path between units
   needs its value a cycle earlier at the source or a register at the
   receiver that keeps the specified cycle, and the
   result registers feed the 20-cycle conditional figure. That was not
   done. The full design is not laid out. The units are laid out alone
   against port budgets, the largest at reduced size, so paths between units
   are timed by the estimate alone.
-- The tone synthesis layout (`make pnr UNIT=rqc_tone_synth`, four tones)
-  misses setup at the slow corner, after two attempts. The first run on the
-  current RTL missed by 31.6 ps on the SYNC clear input into the phase
-  registers, which now comes from a register of the tone line, and the
-  second by 31.5 ps on the flat-top input into the envelope address
-  (`tone_pulse_flat` to `std_addr_reg`), a path whose RTL has not changed
-  since release 1.1, which met by 5.9 ps. Routing, hold, the fast corner
-  and the equivalence check pass.
 - The routed netlists of readout, tone synthesis and flux are proved equal
   to their RTL with the equivalence check's rule on clock and reset glitches
   off, because each has lane clock ports beside `clk` and the check takes
@@ -349,9 +352,9 @@ reason.
   those registers was not written.
 - The unit layouts balance the clock tree to the clock gates' pins, which
   puts every register of a unit a few hundred picoseconds behind its ports,
-  and hold repair then pads the paths from the ports (about 16,700 buffers in
-  the reduced results layout, 21,500 in tone synthesis and 4,300 in the host
-  port). In the chip such a path starts at a neighbour's register on a tree
+  and hold repair then pads the paths from the ports (about 17,400 buffers in
+  the reduced results layout, 15,900 in tone synthesis and 5,300 in the host
+  port, on 516558c). In the chip such a path starts at a neighbour's register on a tree
   of similar latency, so these counts overstate the buffers a full layout
   would need. Their power has not been estimated.
 - The model captures LATE_INFO in the order in which it finds late events,
