@@ -233,8 +233,8 @@ Longer runs stay outside CI:
 | `make flop-domains` | regenerates the flop table of the idle-activity tests from the RTL, with a digest of its sources that the tests check | 2.2 minutes and 2.2 GB on the final release 1.1 RTL (5978bc8); made again on the current RTL (99d0ffa), whose flop table counts 488,247 flop bits |
 | `make synth` | full-size synthesis and timing of `rqc_top` | passed (the target reports, and fails only on a broken flow or a missing report) on a clean clone of 516558c, the current RTL: 4,966,659 cells, the layout estimate misses 360 MHz by 30 ps; 42.7 minutes on one thread, 17.3 GB at the peak. 4,974,653 cells on 1b87683, missed by 30 ps in 25.4 minutes and 17.6 GB. 4,971,194 cells on db51d27, missed by 33 ps in 38.1 minutes. 4,898,926 cells on a5f624b (the release 1.1 RTL with its boundary paths moved), missed by 43.0 ps in 33.5 minutes and 17.2 GB. The final release 1.1 RTL (f796089) missed by 48.5 ps in 58.6 minutes and 17.7 GB on a shared machine, and 90a8bc1 by 60 ps. Release 1.0: 3,147,830 cells, met with 7 ps to spare, 27 minutes and 10.9 GB |
 | `make pnr [UNIT=name]` | synthesis, layout and equivalence of each unit | passed, every one of the eleven runs, on a clean clone of 516558c, the current RTL, right after `make synth` there: 37.0 minutes on eight cores, 12.4 GB at the peak in the tone synthesis equivalence check. On 2a33d19 the same call (36.7 minutes, 12.4 GB) failed with tone synthesis 31.5 ps short of setup at the slow corner; see `syn/README.rst` |
-| `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the current RTL (1195c60, 654,600 cells) in 6.7 minutes and 11.5 GB at the peak, on db51d27 (653,118 cells) in 16.5 minutes, and on the final release 1.1 RTL (d770f74, 629,017 cells), the flux pulse through every tap and section of channel 0's filter (99 flux words changed by the filter, 164 cycles compared); 12.1 minutes in all and 11.0 GB at the peak, on a shared machine. They passed on 90a8bc1 before |
-| `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the current RTL (8374db4, 908,092 cells) in 4.6 minutes, 15.6 GB at the peak, and on db51d27 (909,660 cells, 212 cycles of converter words compared with the model) in 9.8 minutes, 15.7 GB; on the final release 1.1 RTL (d770f74, 879,801 cells) in 13.4 minutes, 15.3 GB; release 1.0: 739,792 cells, 11.5 minutes, 12.1 GB |
+| `make gate-sim-reduced` | synthesizes the top reduced to one qubit and runs the reset check and the pulse test on its netlist from unknown values | both passed on the current RTL (4efd11a, 656,767 cells) in about 7 minutes, on 1195c60 (654,600 cells) in 6.7 minutes and 11.5 GB at the peak, on db51d27 (653,118 cells) in 16.5 minutes, and on the final release 1.1 RTL (d770f74, 629,017 cells), the flux pulse through every tap and section of channel 0's filter (99 flux words changed by the filter, 164 cycles compared); 12.1 minutes in all and 11.0 GB at the peak, on a shared machine. They passed on 90a8bc1 before |
+| `make gate-sim-bell` | synthesizes the top reduced to qubits 0 and 1 and runs a copy of the Bell-state test that loads only the words its program reads, on its netlist from unknown values | passed on the current RTL (4efd11a, 905,147 cells) in about 9 minutes, on 8374db4 (908,092 cells) in 4.6 minutes, 15.6 GB at the peak, and on db51d27 (909,660 cells, 212 cycles of converter words compared with the model) in 9.8 minutes, 15.7 GB; on the final release 1.1 RTL (d770f74, 879,801 cells) in 13.4 minutes, 15.3 GB; release 1.0: 739,792 cells, 11.5 minutes, 12.1 GB |
 | `make gate-sim` | the reset check and the Bell-state test on the `make synth` netlist | both passed on the release 1.0 netlist of 3,147,830 cells, in one simulation from unknown values (208 and about 11,800 cycles, every converter word, result and record of the Bell-state test against the model), in 7.3 minutes and 21.3 GB at the peak |
 | `make mutants-prove` | proves the mutants marked equivalent with eqy | M28 and M33 proved on the release 1.0 RTL in 8 minutes, again on the frozen release 1.1 RTL (90a8bc1) in 15 minutes on a shared machine, and by the same script on 29391de, whose tone player is the current one |
 
@@ -266,7 +266,7 @@ Longer runs stay outside CI:
 | Mutants killed | all, at most two waived | 46 of 49 rows killed in a CI run on be060e8, each on the one test case its row names, which passes unmutated; the eight rows drawn over the lines changed since release 1.1 (M47 to M54) all killed, and M18 left the table when the state sets rewrote its line; M17 waived with its reason, M28 and M33 proved equivalent by the script of `make mutants-prove` on 29391de, whose tone player is the current one | `make mutants`, `make mutants-prove` |
 | Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 30 ps on 516558c, the current RTL, 4,966,659 cells (42.7 minutes, 17.3 GB, one thread); by 30 ps on 1b87683 and 33 ps on db51d27; missed by 43.0 ps on a5f624b, the release 1.1 RTL with the boundary paths moved; the final release 1.1 RTL missed by 48.5 ps and, before that, by 60 ps; met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all eleven runs pass on 516558c, the current RTL, in one `make pnr`: every net routed, no router DRC violation, worst setup slack 103.0 ps (tone synthesis at the slow corner), worst hold slack 10.8 ps (tone synthesis at the fast corner), each routed netlist proved equal (readout, tone synthesis and flux without the glitch rule, see Known issues); figures per unit in `syn/README.rst` (release 1.1: all eleven passed) | `make pnr` |
-| A top-level test on a synthesized netlist | one test passes | on the current RTL (1195c60 and 8374db4), on db51d27 and on the final release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (654,600 cells now, 629,017 at release 1.1), from unknown values and against the model; the Bell-state test passes on the netlist of the top reduced to qubits 0 and 1 (908,092 now and 879,801 at release 1.1); on the release 1.0 RTL it also passed, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
+| A top-level test on a synthesized netlist | one test passes | on the current RTL (4efd11a), on 1195c60 and 8374db4, on db51d27 and on the final release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (656,767 cells now, 629,017 at release 1.1), from unknown values and against the model; the Bell-state test passes on the netlist of the top reduced to qubits 0 and 1 (905,147 now and 879,801 at release 1.1); on the release 1.0 RTL it also passed, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
 
 ## Known issues
 
