@@ -214,11 +214,11 @@ decided. `make mutants` applies each one-line fault of
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the one test case
 named in its row; it fails if a fault survives without a written reason.
 
-On be060e8, whose RTL and tests are the current ones, `bash .ci/run` on a
+On 42e3d06, whose RTL and tests are the current ones, `bash .ci/run` on a
 clean clone with an empty HOME passed (594 test cases passed and 0 failed,
 coverage 99.6% of lines and 99.8% of branches with 93 of 93 cover points,
 all 45 formal tasks proved, 46 of 49 mutants killed with M17 waived and M28
-and M33 proved equivalent) in 37.5 minutes on all eight cores, with nothing
+and M33 proved equivalent) in 30.1 minutes on all eight cores, with nothing
 else running. It has not been timed on two cores since release 1.1, where
 126 CPU-minutes took 64.1 minutes. CI must take under 30 minutes on eight
 cores and under 90 on two, and its time varies between machines (see Known
@@ -261,9 +261,9 @@ Longer runs stay outside CI:
 | Layer rate, fetch to queue write | one layer per 6 cycles | 6.00 cycles | `make test-cp_issue` |
 | Random programs against the model | every compared value equal | 20 programs in CI, with ERR_INFO, LATE_INFO, the lane counts and the activity start counts compared and the mask registers carried from program to program, and flux filters with random settings on up to four channels; 200 of 200 in the long run, on the release 1.0 RTL, and with filters on 90a8bc1 and on the final RTL (d770f74); 8 more programs in CI with three-state tones, every state set and leakage (`make test-top_random_states`) | `make test-top_random`, `make test-top_random_states`, `make test-random-long SEEDS=200` |
 | Random commits with no mixed version | none mixed | 8 commits in CI, and all 2,000 in the long run on the release 1.0 RTL and again with flux pulses and filter writes on the final release 1.1 RTL, every DAC word and record compared bit-exact with the model, commits after STOP and HALT included; since release 1.1 with flux pulses and filter writes, and copies that wait for settling channels; in CI also commits to a stopped or halted block while a written channel settles, and commits that switch readout tones between two and three states and move the second line, mid-window and at shot boundaries, every record checked against its version (`make test-top_commit_states`) | `make test-top_commit`, `make test-top_commit_states`, `make test-commit-full` |
-| Line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.6% of lines (548 of 550), 99.8% of branches (1,674 of 1,678) and 93 of 93 cover points, the three-state points and the forget and pull points among them, with all 56 runs merged, in a CI run on be060e8. Release 1.1: 99.6% of lines, 99.7% of branches, 76 of 76 cover points; release 1.0: 100.0%, 99.4%, 68 of 68 | `make coverage` |
-| Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 45 proof and cover tasks of `formal/` proved in a CI run on be060e8, the queue rule with the timebase wrap reachable and with the last released time forgotten, every clock gate among them, the new gates of the tone lines' frequency copy, the readout, results and calibration bank included, and the three-state classifier's decision; release 1.1: all 40 | `make formal` |
-| Mutants killed | all, at most two waived | 46 of 49 rows killed in a CI run on be060e8, each on the one test case its row names, which passes unmutated; the eight rows drawn over the lines changed since release 1.1 (M47 to M54) all killed, and M18 left the table when the state sets rewrote its line; M17 waived with its reason, M28 and M33 proved equivalent by the script of `make mutants-prove` on 29391de, whose tone player is the current one | `make mutants`, `make mutants-prove` |
+| Line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.6% of lines (550 of 552), 99.8% of branches (1,677 of 1,681) and 93 of 93 cover points, the three-state points and the forget and pull points among them, with all 56 runs merged, in a CI run on 42e3d06. Release 1.1: 99.6% of lines, 99.7% of branches, 76 of 76 cover points; release 1.0: 100.0%, 99.4%, 68 of 68 | `make coverage` |
+| Queue order and no loss, gating safety of every clock gate, commit atomicity | proved | all 45 proof and cover tasks of `formal/` proved in a CI run on 42e3d06, the queue rule with the timebase wrap reachable and with the last released time forgotten, every clock gate among them, the new gates of the tone lines' frequency copy, the readout, results and calibration bank included, and the three-state classifier's decision; release 1.1: all 40 | `make formal` |
+| Mutants killed | all, at most two waived | 46 of 49 rows killed in a CI run on 42e3d06, each on the one test case its row names, which passes unmutated; the eight rows drawn over the lines changed since release 1.1 (M47 to M54) all killed, and M18 left the table when the state sets rewrote its line; M17 waived with its reason, M28 and M33 proved equivalent by the script of `make mutants-prove` on 29391de, whose tone player is the current one | `make mutants`, `make mutants-prove` |
 | Full-size synthesis at 360 MHz, estimate of the layout | no negative slack | missed by 30 ps on 516558c, the current RTL, 4,966,659 cells (42.7 minutes, 17.3 GB, one thread); by 30 ps on 1b87683 and 33 ps on db51d27; missed by 43.0 ps on a5f624b, the release 1.1 RTL with the boundary paths moved; the final release 1.1 RTL missed by 48.5 ps and, before that, by 60 ps; met with 7 ps to spare on release 1.0 (see Known issues) | `make synth` |
 | Unit layouts at both corners | every net routed, no DRC violation, no negative slack, proved equal | all eleven runs pass on 516558c, the current RTL, in one `make pnr`: every net routed, no router DRC violation, worst setup slack 103.0 ps (tone synthesis at the slow corner), worst hold slack 10.8 ps (tone synthesis at the fast corner), each routed netlist proved equal (readout, tone synthesis and flux without the glitch rule, see Known issues); figures per unit in `syn/README.rst` (release 1.1: all eleven passed) | `make pnr` |
 | A top-level test on a synthesized netlist | one test passes | on the current RTL (4efd11a), on 1195c60 and 8374db4, on db51d27 and on the final release 1.1 RTL, the reset check and a pulse test (one XY pulse, one flux pulse through every tap and section of its filter, one readout window with its record) pass on the one-qubit netlist (656,767 cells now, 629,017 at release 1.1), from unknown values and against the model; the Bell-state test passes on the netlist of the top reduced to qubits 0 and 1 (905,147 now and 879,801 at release 1.1); on the release 1.0 RTL it also passed, with the reset check, on the full-size netlist | `make gate-sim-reduced`, `make gate-sim-bell`, `make gate-sim` |
@@ -274,8 +274,8 @@ Each line is a limit, a missed target or a run not completed, with its
 reason.
 
 - The time of CI is not settled, and the last run missed the 30 minutes
-  allowed on eight cores. On be060e8 it took 37.5 minutes, and 38.1 on
-  878b65b just before, on a fresh machine with nothing else running, of
+  allowed on eight cores by 3 seconds. On 42e3d06 it took 30.1 minutes, on
+  be060e8 37.5 minutes, and 38.1 on 878b65b just before, on a fresh machine with nothing else running, of
   which 30 seconds went to the tools and packages, and the
   run that landed the tree before it took 15.2 minutes with four fewer test
   cases. Earlier trees took 15.4, 32.9 and 34.5 minutes. Where the
