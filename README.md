@@ -275,8 +275,9 @@ reason.
 
 - The time of CI is not settled, and the last run missed the 30 minutes
   allowed on eight cores by 3 seconds. On 42e3d06 it took 30.1 minutes, on
-  be060e8 37.5 minutes, and 38.1 on 878b65b just before, on a fresh machine with nothing else running, of
-  which 30 seconds went to the tools and packages, and the
+  be060e8 37.5 minutes, and 38.1 on 878b65b just before, each on a fresh
+  machine with nothing else running. On be060e8, 30 seconds went to the
+  tools and packages, and the
   run that landed the tree before it took 15.2 minutes with four fewer test
   cases. Earlier trees took 15.4, 32.9 and 34.5 minutes. Where the
   difference comes from was not found, and the time has not been measured
@@ -316,8 +317,8 @@ reason.
   of the layout (`make synth`). The release 1.1 RTL missed by 60 ps and then
   48.5 ps, the RTL with its boundary paths moved (a5f624b) by 43.0 ps, the
   RTL of db51d27 by 33 ps, the RTL of 1b87683 by 30 ps, and the current RTL
-  (516558c) misses by 30 ps (4,966,659 cells). The timeline's own path into the window delay and the
-  paths moved after the a5f624b run no longer fail, and the forget and the
+  (516558c) misses by 30 ps (4,966,659 cells). The timeline's own path into
+  the window delay and the paths moved after the a5f624b run no longer fail, and the forget and the
   cursor pull add no failing path. Nearly every failing path runs from a
   register to a unit output that the receiver uses in the same cycle,
   because the estimate leaves such an output about 110 to 130 ps of the
@@ -354,8 +355,8 @@ reason.
   puts every register of a unit a few hundred picoseconds behind its ports,
   and hold repair then pads the paths from the ports (about 17,400 buffers in
   the reduced results layout, 15,900 in tone synthesis and 5,300 in the host
-  port, on 516558c). In the chip such a path starts at a neighbour's register on a tree
-  of similar latency, so these counts overstate the buffers a full layout
+  port, on 516558c). In the chip such a path starts at a neighbour's
+  register on a tree of similar latency, so these counts overstate the buffers a full layout
   would need. Their power has not been estimated.
 - The model captures LATE_INFO in the order in which it finds late events,
   a held window in the cycle it leaves the arm stage, where the block takes
